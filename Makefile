@@ -1,0 +1,85 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+PYTHON ?= python3
+# Yosys abc can hang under a long TMPDIR.
+export TMPDIR := /tmp
+
+# Shipped builds: one file list per top, the top module named like the list
+TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
+PACKAGES := $(sort $(wildcard rtl/*_pkg.sv))
+SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+# The macro models stand in for the PDK cells so lint needs no PDK, and yosys keeps them as black boxes as synthesis does.
+MACRO_MODELS := $(sort $(wildcard dv/sim_models/RM_IHPSG13_*.sv))
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+
+LINT_WAIVERS := rtl/kal_lint.vlt
+VERIBLE_FLAGS := --column_limit=120
+ELAB_DIR := build/elab
+PYTEST_FLAGS ?= -n auto
+
+.PHONY: all lint lint-verilator lint-slang elab test format format-check tables
+
+all: lint elab test
+
+lint: format-check lint-verilator lint-slang
+
+# Each loop runs every top before it fails, so one run reports every failing top.
+lint-verilator:
+	failed=""; \
+	verilator --lint-only -Wall $(LINT_WAIVERS) $(PACKAGES) || failed="$$failed packages"; \
+	for top in $(TOPS); do \
+	  echo "verilator lint $$top"; \
+	  verilator --lint-only -Wall --top-module $$top $(LINT_WAIVERS) $(MACRO_MODELS) -f rtl/$$top.f \
+	    || failed="$$failed $$top"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "verilator lint failed:$$failed"; exit 1; fi
+
+lint-slang:
+	failed=""; \
+	slang -q -Werror --lint-only $(PACKAGES) || failed="$$failed packages"; \
+	for top in $(TOPS); do \
+	  echo "slang $$top"; \
+	  slang -q -Werror --top $$top $(MACRO_MODELS) -f rtl/$$top.f || failed="$$failed $$top"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "slang failed:$$failed"; exit 1; fi
+
+# Slang drives an undriven variable with constant x, and opt_clean turns that into a module-level connect, so
+# such a connect is reported as an undriven net. An x inside a cell (a mux default, say) is not.
+elab:
+	mkdir -p $(ELAB_DIR)
+	failed=""; \
+	for top in $(TOPS); do \
+	  echo "yosys elab $$top"; \
+	  if ! yosys -q -l $(ELAB_DIR)/$$top.log -p " \
+	    read_slang --ignore-assertions $(addprefix --blackboxed-module ,$(MACROS)) --top $$top \
+	      $(MACRO_MODELS) -f rtl/$$top.f; \
+	    hierarchy -check -top $$top; \
+	    proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    flatten; \
+	    check -assert; \
+	    select -assert-none t:\$$mem t:\$$mem_v2; \
+	    opt_clean; \
+	    write_rtlil $(ELAB_DIR)/$$top.il"; then \
+	    failed="$$failed $$top"; \
+	  elif grep -nE "^  connect .*[0-9]+'[01xz]*[xz]" $(ELAB_DIR)/$$top.il; then \
+	    echo "elab $$top: undriven net (driven by constant x)"; \
+	    failed="$$failed $$top"; \
+	  fi; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "elab failed:$$failed"; exit 1; fi
+
+test:
+	$(PYTHON) -m pytest $(PYTEST_FLAGS) dv/tests
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(SV_SOURCES)
+
+format-check:
+	verible-verilog-format $(VERIBLE_FLAGS) --verify --inplace $(SV_SOURCES)
+
+tables:
+	$(PYTHON) rtl/gen_kal_tables.py

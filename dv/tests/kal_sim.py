@@ -1,0 +1,150 @@
+import fcntl
+import hashlib
+import json
+import os
+import re
+import subprocess
+import sys
+import zlib
+from contextlib import contextmanager
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+TESTS_DIR = REPO / "dv" / "tests"
+MODEL_DIR = REPO / "dv" / "model"
+SIM_ROOT = REPO / "build" / "sim"
+MACRO_MODELS = sorted((REPO / "dv" / "sim_models").glob("RM_IHPSG13_*.sv"))
+
+# Random initial state needs --x-initial unique; the plusarg picks the seed at run time.
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+TIMESCALE = ("1ns", "1ps")
+
+# The simulator inherits this process's sys.path as its PYTHONPATH.
+for path in (TESTS_DIR, MODEL_DIR):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+_built = {}
+
+
+def read_filelist(name):
+    """Source paths of rtl/<name>.f, relative to the repository root."""
+    sources = []
+    for line in (REPO / "rtl" / f"{name}.f").read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        if line:
+            sources.append(REPO / line)
+    return sources
+
+
+def _verilator_version():
+    return subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout.strip()
+
+
+def _build_key(top, sources, parameters, defines, build_args):
+    digest = hashlib.sha256()
+    description = {
+        "top": top,
+        "parameters": {k: str(v) for k, v in sorted(parameters.items())},
+        "defines": {k: str(v) for k, v in sorted(defines.items())},
+        "build_args": list(build_args),
+        "verilator": _verilator_version(),
+        "sources": [str(s.relative_to(REPO)) if s.is_relative_to(REPO) else str(s) for s in sources],
+    }
+    digest.update(json.dumps(description, sort_keys=True).encode())
+    for source in sources:
+        digest.update(source.read_bytes())
+    return digest.hexdigest()
+
+
+@contextmanager
+def _locked(path):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+def build(name, top, filelists=(), sources=(), parameters=None, defines=None, build_args=()):
+    """Build the Verilator model build/sim/<name>/ once and reuse it while its inputs are unchanged.
+
+    A name stands for one configuration: the same name with other sources or parameters is an error.
+    """
+    parameters = dict(parameters or {})
+    defines = dict(defines or {})
+    all_sources = list(MACRO_MODELS)
+    for filelist in filelists:
+        all_sources += [s for s in read_filelist(filelist) if s not in all_sources]
+    all_sources += [Path(s).resolve() for s in sources if Path(s).resolve() not in all_sources]
+    args = BUILD_ARGS + list(build_args)
+
+    key = _build_key(top, all_sources, parameters, defines, args)
+    if name in _built:
+        if _built[name] != key:
+            raise ValueError(f"build name {name} is already used by another configuration")
+        return SIM_ROOT / name
+
+    build_dir = SIM_ROOT / name
+    stamp = build_dir / "kal_sim.stamp"
+    with _locked(SIM_ROOT / f"{name}.lock"):
+        current = stamp.read_text() if stamp.exists() else ""
+        if current != key or not (build_dir / top).exists():
+            if stamp.exists():
+                stamp.unlink()
+            runner = get_runner("verilator")
+            runner.build(
+                sources=all_sources,
+                hdl_toplevel=top,
+                parameters=parameters,
+                defines=defines,
+                build_args=args,
+                build_dir=build_dir,
+                timescale=TIMESCALE,
+                log_file=build_dir / "build.log",
+            )
+            stamp.write_text(key)
+    _built[name] = key
+    return build_dir
+
+
+def _seed_for(text):
+    return zlib.crc32(text.encode()) & 0x7FFFFFFF or 1
+
+
+def run(name, top, test_module, filelists=(), sources=(), parameters=None, defines=None, build_args=(),
+        test_filter=None, seed=None, plusargs=(), extra_env=None):
+    """Run the cocotb tests of test_module on model <name>, failing unless at least one test ran and none failed.
+
+    test_filter is a regular expression searched in each cocotb test's full name.
+    """
+    build_dir = build(name, top, filelists, sources, parameters, defines, build_args)
+    label = re.sub(r"[^A-Za-z0-9_.-]", "_", f"{test_module}.{test_filter or 'all'}")
+    test_dir = build_dir / "run" / label
+    if seed is None:
+        seed = _seed_for(f"{name}:{label}")
+    results = test_dir / "results.xml"
+
+    runner = get_runner("verilator")
+    runner.test(
+        test_module=test_module,
+        hdl_toplevel=top,
+        hdl_toplevel_lang="verilog",
+        build_dir=build_dir,
+        test_dir=test_dir,
+        test_filter=test_filter,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        extra_env=dict(extra_env or {}),
+        results_xml=str(results),
+        log_file=test_dir / "sim.log",
+    )
+    tests, failed = get_results(results)
+    assert tests > 0, f"{test_module}: no cocotb test ran"
+    assert failed == 0, f"{test_module}: {failed} of {tests} cocotb tests failed, see {test_dir / 'sim.log'}"
+

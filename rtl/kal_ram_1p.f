@@ -1,0 +1,1 @@
+rtl/kal_ram_1p.sv

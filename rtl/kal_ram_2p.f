@@ -1,0 +1,1 @@
+rtl/kal_ram_2p.sv

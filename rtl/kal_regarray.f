@@ -1,0 +1,1 @@
+rtl/kal_regarray.sv
