@@ -83,3 +83,5 @@ format-check:
 
 tables:
 	$(PYTHON) rtl/gen_kal_tables.py
+
+include syn/unit.mk

@@ -1,0 +1,22 @@
+set top $::env(TOP)
+set out $::env(OUT_DIR)
+set liberty $::env(LIBERTY)
+
+yosys read_liberty -lib $liberty
+yosys read_slang -DSYNTHESIS -f rtl/$top.f --top $top
+yosys hierarchy -check -top $top
+yosys proc
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys check -assert
+
+yosys synth -top $top -flatten
+yosys dfflibmap -liberty $liberty
+yosys abc -liberty $liberty -D 10400
+yosys opt_clean -purge
+
+# Flops take the name of the register they hold, so timing can be reported per stage.
+yosys rename -wire t:sg13g2_df*
+yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+yosys check -assert
+yosys tee -o $out/$top.stat stat -liberty $liberty
+yosys write_verilog -noattr $out/$top.v
