@@ -20,7 +20,7 @@ VERIBLE_FLAGS := --column_limit=120
 ELAB_DIR := build/elab
 PYTEST_FLAGS ?= -n auto
 
-.PHONY: all lint lint-verilator lint-slang elab test format format-check tables
+.PHONY: all lint lint-verilator lint-slang elab test format format-check tables accuracy false-detection
 
 all: lint elab test
 
@@ -83,5 +83,12 @@ format-check:
 
 tables:
 	$(PYTHON) rtl/gen_kal_tables.py
+
+# Statistical targets on the model, outside CI
+accuracy:
+	$(PYTHON) dv/stats.py accuracy
+
+false-detection:
+	$(PYTHON) dv/stats.py false-detection
 
 include syn/unit.mk
