@@ -8,7 +8,9 @@ export TMPDIR := /tmp
 
 # Shipped builds: one file list per top, the top module named like the list
 TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
-PACKAGES := $(sort $(wildcard rtl/*_pkg.sv))
+# Packages in dependency order: the shared ones first, then the unit packages that import them
+PACKAGES_SHARED := rtl/kal_pkg.sv rtl/kal_tables_pkg.sv rtl/kal_regs_pkg.sv
+PACKAGES := $(PACKAGES_SHARED) $(filter-out $(PACKAGES_SHARED),$(sort $(wildcard rtl/*_pkg.sv)))
 SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
 # The macro models stand in for the PDK cells so lint needs no PDK, and yosys keeps them as black boxes as synthesis does.

@@ -1,0 +1,972 @@
+import logging
+import random
+import struct
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiBus, AxiRam
+
+import kal_sim
+
+CLOCK_NS = 10
+RAM_SIZE = 1 << 20
+HIGH, LOW = 0, 1
+
+# CODES OF THE SPECIFICATION
+MODE_PDCCH, MODE_PBCH, MODE_UCI = 1, 2, 3
+JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED, JOB_UNSUPPORTED = range(6)
+ATT_HIT, ATT_DUPLICATE, ATT_NO_HIT, ATT_EARLY_STOP, ATT_GATED = range(5)
+ATT_SKIPPED, ATT_ABORTED = 8, 9
+ATT_STATUSES = 11
+BANK_EMPTY, BANK_FILLING, BANK_READY, BANK_EXPIRED = range(4)
+
+RING_BASE = {HIGH: 0x10000, LOW: 0x18000}
+AXI_CACHE, AXI_PROT = 0b0011, 0b010
+
+
+# DESCRIPTORS
+
+
+def pdcch_desc(tag, result, cand_addr, cand_count, slot, list_code=3, rnti_count=2, rntis=None, scrambles=None,
+               mode=MODE_PDCCH):
+    rntis = rntis or [0x1000 + r for r in range(8)]
+    scrambles = scrambles or [(0x100 + s, 0x200 + s) for s in range(4)]
+    head = struct.pack("<IBBBBQQH6x", tag, mode, list_code, rnti_count, cand_count, result, cand_addr, slot)
+    body = struct.pack("<8H", *rntis) + b"".join(struct.pack("<HH", n_id, n_rnti) for n_id, n_rnti in scrambles)
+    return head + body
+
+
+def pbch_desc(tag, result, slot, first_cce=16, l_max=8, cell=501, ssb=5, list_code=3, mode=MODE_PBCH):
+    return struct.pack("<IBBBBQHHB43x", tag, mode, list_code, first_cce, l_max, result, slot, cell, ssb)
+
+
+def uci_desc(tag, result, payload_addr, a, e, n=0, mode=MODE_UCI):
+    return struct.pack("<IBBxxQQHHH34x", tag, mode, 0, result, payload_addr, a, e, n)
+
+
+def uci_k(a):
+    return a + (6 if a <= 19 else 11)
+
+
+def uci_checks(a, e, n):
+    """Job status of a UCI descriptor by the malformed and segmentation rules."""
+    if not 12 <= a <= 1706:
+        return JOB_MALFORMED
+    if a >= 1013 or (a >= 360 and e >= 1088):
+        return JOB_UNSUPPORTED
+    k_pc = uci_k(a) + (3 if a <= 19 else 0)
+    if e < k_pc or e > 8192:
+        return JOB_MALFORMED
+    if n != 0 and (n not in (32, 64, 128, 256, 512, 1024) or n < k_pc):
+        return JOB_MALFORMED
+    return JOB_OK
+
+
+def ceil_log2(value):
+    return (value - 1).bit_length()
+
+
+def uci_log2_n(a, e, n):
+    if n:
+        return n.bit_length() - 1
+    k = uci_k(a)
+    log_e = ceil_log2(e)
+    n1 = log_e - 1 if 8 * e <= 9 * (1 << (log_e - 1)) and 16 * k < 9 * e else log_e
+    return max(5, min(n1, ceil_log2(8 * k), 10))
+
+
+def header_bytes(tag, status, mode, attempts, hits, counts, cycles, e=0, n=0):
+    return struct.pack("<IBBBB11BxIHH4x", tag, status, mode, attempts, hits, *counts, cycles, e, n)
+
+
+def skipped_counts(attempts):
+    counts = [0] * ATT_STATUSES
+    counts[ATT_SKIPPED] = attempts
+    return counts
+
+
+# STAND-INS FOR KAL_SRCH, KAL_ENC, THE LOCK PORT AND KAL_REGS
+
+
+class Search:
+    """kal_srch stand-in: reads the candidate list, runs for a while and serves records and hits."""
+
+    def __init__(self, env):
+        self.env = env
+        self.busy = False
+        self.done_pulse = False
+        self.records = []
+        self.hits = []
+        self.status = JOB_OK
+        self.cand_read = []
+        self.jobs = []
+        self.rec_out = 0
+        self.hit_out = 0
+        self.cand_idx = 0
+        self.hold = False
+        self.counts = [0] * ATT_STATUSES
+
+    def start(self, job):
+        self.busy = True
+        self.job = job
+        self.remaining = 30 + 4 * job["cand_count"] + self.env.rng.randrange(20)
+        self.cand_idx = 0
+        self.cand_read = []
+        self.deadline = False
+        self.aborted = False
+        self.jobs.append(job)
+
+    def finish(self, statuses, status):
+        rng = self.env.rng
+        self.records = []
+        self.hits = []
+        for status_code in statuses:
+            record = bytearray(rng.randbytes(16))
+            record[0] = status_code | (record[0] & 0x30)
+            self.records.append(bytes(record))
+            if status_code == ATT_HIT:
+                self.hits.append(rng.randbytes(32))
+        self.status = status
+        self.counts = [statuses.count(s) for s in range(ATT_STATUSES)]
+        self.busy = False
+        self.done_pulse = True
+        self.job["records"] = self.records
+        self.job["hits"] = self.hits
+        self.job["status"] = status
+
+    def drive(self, dut):
+        dut.i_srch_idle.value = int(not self.busy)
+        dut.i_srch_done.value = int(self.done_pulse)
+        dut.i_srch_cand_idx.value = self.cand_idx
+        dut.i_srch_status.value = self.status
+        dut.i_srch_att_count.value = len(self.records)
+        dut.i_srch_hit_count.value = len(self.hits)
+        dut.i_srch_status_count.value = sum(c << (7 * s) for s, c in enumerate(self.counts))
+        dut.i_srch_rec.value = int.from_bytes(self.records[self.rec_out], "little") if self.rec_out < len(
+            self.records) else 0
+        dut.i_srch_hit.value = int.from_bytes(self.hits[self.hit_out], "little") if self.hit_out < len(
+            self.hits) else 0
+
+    def sample(self, dut):
+        self.done_pulse = False
+        self.rec_out = int(dut.o_srch_rec_idx.value)
+        self.hit_out = int(dut.o_srch_hit_idx.value)
+        if int(dut.o_srch_start.value):
+            assert not self.busy
+            self.start(self.env.unpack_job(int(dut.o_srch_job.value)))
+            self.job["bank"] = int(dut.o_srch_bank.value)
+            self.job["bank_cces"] = int(dut.o_srch_bank_cces.value)
+            return
+        if not self.busy:
+            return
+        count = self.job["cand_count"] if self.job["mode"] == MODE_PDCCH else 0
+        if self.cand_idx > 0 and len(self.cand_read) < self.cand_idx:
+            self.cand_read.append(int(dut.o_srch_cand_entry.value))
+        if self.cand_idx < count:
+            self.cand_idx += 1
+        elif count and len(self.cand_read) == count:
+            self.job["cand_read"] = self.cand_read
+        if int(dut.o_srch_deadline.value):
+            self.deadline = True
+        if int(dut.o_srch_abort.value):
+            self.aborted = True
+        attempts = self.job["cand_count"]
+        rng = self.env.rng
+        if self.aborted or self.deadline:
+            done = rng.randrange(attempts + 1)
+            statuses = [rng.choice([ATT_HIT, ATT_NO_HIT, ATT_GATED]) for _ in range(done)]
+            if done < attempts:
+                statuses.append(ATT_ABORTED)
+            statuses += [ATT_SKIPPED] * (attempts - len(statuses))
+            self.job["deadline_seen"] = self.deadline
+            self.finish(statuses, JOB_ABORTED if self.aborted else JOB_OK)
+            return
+        if self.hold:
+            return
+        self.remaining -= 1
+        if self.remaining == 0:
+            statuses = [rng.choice([ATT_HIT, ATT_HIT, ATT_DUPLICATE, ATT_NO_HIT, ATT_EARLY_STOP, ATT_GATED, 5, 6, 7])
+                        for _ in range(attempts)]
+            self.job["deadline_seen"] = False
+            self.finish(statuses, JOB_OK)
+
+
+class Encoder:
+    """kal_enc stand-in: reads the payload buffer, reports the packet buffered, then drains it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.busy = False
+        self.done_pulse = False
+        self.drain = 0
+        self.idx = 0
+        self.words = []
+        self.stalled = False
+        self.started = []
+
+    @property
+    def idle(self):
+        return not self.busy and self.drain == 0 and not self.stalled
+
+    def drive(self, dut):
+        dut.i_uci_idle.value = int(self.idle)
+        dut.i_uci_done.value = int(self.done_pulse)
+        dut.i_uci_pay_idx.value = self.idx
+
+    def sample(self, dut):
+        self.done_pulse = False
+        if self.drain:
+            self.drain -= 1
+        if int(dut.o_uci_start.value):
+            assert self.idle, "UCI start while the previous packet is active"
+            self.busy = True
+            self.job = {"a": int(dut.o_uci_a.value), "e": int(dut.o_uci_e.value),
+                        "log2_n": int(dut.o_uci_log2_n.value), "words": []}
+            self.started.append(self.job)
+            self.idx = 0
+            self.remaining = 40 + self.env.rng.randrange(20)
+            return
+        if not self.busy:
+            return
+        if int(dut.o_uci_abort.value):
+            self.busy = False
+            self.job["aborted"] = True
+            return
+        nwords = (self.job["a"] + 63) // 64
+        if self.idx > 0 and len(self.job["words"]) < self.idx:
+            self.job["words"].append(int(dut.o_uci_pay_word.value))
+        if self.idx < nwords:
+            self.idx += 1
+        self.remaining -= 1
+        if self.remaining <= 0 and len(self.job["words"]) == nwords:
+            self.busy = False
+            self.done_pulse = True
+            self.drain = 10
+
+
+class Banks:
+    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request."""
+
+    def __init__(self):
+        self.state = [BANK_EMPTY, BANK_EMPTY]
+        self.slot = [0, 0]
+        self.cces = [0, 0]
+        self.completed = [0, 0]
+        self.order = 0
+        self.lock_valid = 0
+        self.lock_bank = 0
+        self.stale = 0
+        self.expire = [0, 0]
+        self.expire_next = [0, 0]
+
+    def ready(self, bank, slot, cces=128):
+        self.order += 1
+        self.state[bank], self.slot[bank], self.cces[bank], self.completed[bank] = BANK_READY, slot, cces, self.order
+
+    def filling(self, bank, slot):
+        self.state[bank], self.slot[bank] = BANK_FILLING, slot
+
+    def expire_bank(self, bank):
+        self.expire_next[bank] = 1
+
+    def drive(self, dut):
+        dut.i_lock_valid.value = self.lock_valid
+        dut.i_lock_bank.value = self.lock_bank
+        dut.i_lock_cces.value = self.cces[self.lock_bank]
+        dut.i_lock_stale.value = self.stale
+        dut.i_bank_expire.value = self.expire[0] | self.expire[1] << 1
+
+    def sample(self, dut):
+        for bank in range(2):
+            if self.expire[bank] and self.state[bank] == BANK_READY:
+                self.state[bank] = BANK_EXPIRED
+        req = int(dut.o_lock_req.value)
+        slot = int(dut.o_lock_slot.value)
+        if not req:
+            self.lock_valid = 0
+            self.stale = 0
+        elif not self.lock_valid:
+            matches = [b for b in range(2) if self.state[b] == BANK_READY and self.slot[b] == slot
+                       and not self.expire[b]]
+            if matches:
+                self.lock_valid = 1
+                self.lock_bank = max(matches, key=lambda b: self.completed[b])
+                self.stale = 0
+            else:
+                self.stale = int(any(self.state[b] in (BANK_FILLING, BANK_READY) and
+                                     1 <= (self.slot[b] - slot) % 65536 <= 32767 for b in range(2)))
+        self.expire = self.expire_next
+        self.expire_next = [0, 0]
+
+
+class Env:
+    """Per-cycle driver of every side port: inputs are driven at the falling edge, outputs sampled after it."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.search = Search(self)
+        self.encoder = Encoder(self)
+        self.banks = Banks()
+        self.enable = 0
+        self.abort = 0
+        self.size = {HIGH: 4, LOW: 4}
+        self.producer = {HIGH: 0, LOW: 0}
+        self.consumer = {HIGH: 0, LOW: 0}
+        self.wait_ticks = 2
+        self.wait_timer = 0
+        self.wait_expire = 0
+        self.tick = 0
+        self.cycle = 0
+        self.events = []
+        self.retired = []
+        self.fetch_errors = []
+        self.steps = {HIGH: 0, LOW: 0}
+        self.abort_done = 0
+        self.reads = []
+        self.writes = []
+        self.errors = []
+        self.axi_pending = {}
+        self.metric_thr, self.erase_thr, self.norm_target = 384, 1, 8
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
+                          size=RAM_SIZE)
+        for interface in (self.ram.read_if, self.ram.write_if):
+            interface.log.setLevel(logging.WARNING)
+        self.read_errors = set()
+        self.write_errors = set()
+        self.ram.read_if._read = self._ram_read
+        self.ram.write_if._write = self._ram_write
+
+    async def _ram_read(self, address, length):
+        if address in self.read_errors:
+            raise IOError("injected read error")
+        return self.ram.read(address % RAM_SIZE, length)
+
+    async def _ram_write(self, address, data):
+        if address in self.write_errors:
+            raise IOError("injected write error")
+        self.ram.write(address % RAM_SIZE, data)
+
+    def set_pauses(self, probability):
+        channels = [self.ram.read_if.ar_channel, self.ram.read_if.r_channel, self.ram.write_if.aw_channel,
+                    self.ram.write_if.w_channel, self.ram.write_if.b_channel]
+        for index, channel in enumerate(channels):
+            if probability:
+                rng = random.Random(100 + index)
+                channel.set_pause_generator(iter(lambda rng=rng: rng.random() < probability, None))
+            else:
+                channel.set_pause_generator(None)
+                channel.pause = False
+
+    def unpack_job(self, value):
+        fields = [("norm_target", 5), ("erase_thr", 14), ("metric_thr", 16), ("ssb", 3), ("cell", 10), ("l_max", 7),
+                  ("first_cce", 7), ("cand_count", 7)]
+        job = {}
+        for name, width in fields:
+            job[name] = value & ((1 << width) - 1)
+            value >>= width
+        job["scramble"] = []
+        for _ in range(4):
+            job["scramble"].append((value >> 16 & 0xFFFF, value & 0xFFFF))
+            value >>= 32
+        job["rnti"] = [(value >> (16 * r)) & 0xFFFF for r in range(8)]
+        value >>= 128
+        job["rnti_count"] = value & 0xF
+        job["list"] = value >> 4 & 3
+        job["mode"] = value >> 6 & 0xF
+        return job
+
+    def drive(self):
+        dut = self.dut
+        dut.i_enable.value = self.enable
+        dut.i_abort.value = self.abort
+        dut.i_metric_thr.value = self.metric_thr
+        dut.i_erase_thr.value = self.erase_thr
+        dut.i_norm_target.value = self.norm_target
+        dut.i_ring_base.value = RING_BASE[HIGH] | RING_BASE[LOW] << 40
+        dut.i_ring_size.value = self.size[HIGH] | self.size[LOW] << 4
+        dut.i_ring_producer.value = self.producer[HIGH] | self.producer[LOW] << 12
+        dut.i_ring_consumer.value = self.consumer[HIGH] | self.consumer[LOW] << 12
+        dut.i_wait_expire.value = self.wait_expire
+        self.search.drive(dut)
+        self.encoder.drive(dut)
+        self.banks.drive(dut)
+
+    def sample(self):
+        dut = self.dut
+        self.abort = 0
+        self.cycle += 1
+        if not int(dut.rst_n.value):
+            for name in ("m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready"):
+                if int(getattr(dut, name).value):
+                    self.errors.append(f"{name} high in reset")
+            self.axi_pending = {}
+            return
+        self.check_axi()
+        step = int(dut.o_consumer_step.value)
+        for ring in (HIGH, LOW):
+            if step >> ring & 1:
+                self.consumer[ring] = (self.consumer[ring] + 1) % (1 << self.size[ring])
+                self.steps[ring] += 1
+        retire = int(dut.o_job_retire.value)
+        fetch_error = int(dut.o_fetch_error.value)
+        if retire:
+            self.retired.append({"ring": int(dut.o_job_ring.value), "status": int(dut.o_job_status.value),
+                                 "deadline": int(dut.o_job_deadline.value), "cycles": int(dut.o_job_cycles.value),
+                                 "result_error": int(dut.o_job_result_error.value),
+                                 "result_error_addr": int(dut.o_job_result_error_addr.value), "cycle": self.cycle})
+        if fetch_error:
+            self.fetch_errors.append({"ring": int(dut.o_fetch_error_ring.value),
+                                      "index": int(dut.o_fetch_error_index.value),
+                                      "addr": int(dut.o_fetch_error_addr.value), "cycle": self.cycle})
+        if step and retire + fetch_error != 1:
+            self.errors.append(f"consumer step without exactly one report at cycle {self.cycle}")
+        if (retire or fetch_error) and not step:
+            self.errors.append(f"report without a consumer step at cycle {self.cycle}")
+        if int(dut.o_abort_done.value):
+            self.abort_done += 1
+            self.enable = 0
+        self.wait_expire = 0
+        if int(dut.o_wait_start.value):
+            self.wait_timer = self.wait_ticks
+        elif int(dut.o_wait_stop.value):
+            self.wait_timer = 0
+        elif self.tick and self.wait_timer:
+            self.wait_timer -= 1
+            self.wait_expire = int(self.wait_timer == 0)
+        self.tick = 0
+        self.search.sample(dut)
+        self.encoder.sample(dut)
+        self.banks.sample(dut)
+
+    def check_axi(self):
+        dut = self.dut
+        for prefix, log in (("ar", self.reads), ("aw", self.writes)):
+            valid = int(getattr(dut, f"m_axi_{prefix}valid").value)
+            ready = int(getattr(dut, f"m_axi_{prefix}ready").value)
+            payload = tuple(int(getattr(dut, f"m_axi_{prefix}{f}").value)
+                            for f in ("addr", "len", "size", "burst", "cache", "prot", "lock", "qos", "id"))
+            if prefix in self.axi_pending and (not valid or payload != self.axi_pending[prefix]):
+                self.errors.append(f"{prefix} dropped or changed before ready at cycle {self.cycle}")
+            self.axi_pending.pop(prefix, None)
+            if not valid:
+                continue
+            addr, length, size, burst, cache, prot, lock, qos, ident = payload
+            if length > 15 or (addr & 0xFFF) + 8 * (length + 1) > 0x1000 or addr & 7:
+                self.errors.append(f"{prefix} burst {addr:#x} len {length} breaks the burst rules")
+            if (size, burst, cache, prot, lock, qos, ident) != (3, 1, AXI_CACHE, AXI_PROT, 0, 0, 0):
+                self.errors.append(f"{prefix} attributes {payload[2:]} differ from the specification")
+            if ready:
+                log.append((addr, length + 1, self.cycle))
+            else:
+                self.axi_pending[prefix] = payload
+        wvalid = int(dut.m_axi_wvalid.value)
+        if "w" in self.axi_pending:
+            if not wvalid or (int(dut.m_axi_wdata.value), int(dut.m_axi_wlast.value)) != self.axi_pending["w"]:
+                self.errors.append(f"w dropped or changed before ready at cycle {self.cycle}")
+            del self.axi_pending["w"]
+        if wvalid:
+            if int(dut.m_axi_wstrb.value) != 0xFF:
+                self.errors.append("wstrb is not all ones")
+            if not int(dut.m_axi_wready.value):
+                self.axi_pending["w"] = (int(dut.m_axi_wdata.value), int(dut.m_axi_wlast.value))
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def until(self, condition, limit=20000, label="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        state = {name: int(getattr(self.dut, name).value) for name in ("o_busy", "o_running", "o_waiting",
+                                                                       "m_axi_arvalid", "m_axi_awvalid",
+                                                                       "m_axi_wvalid", "m_axi_rready", "m_axi_bready")}
+        raise AssertionError(f"timeout waiting for {label}: {state}, consumer {self.consumer}, "
+                             f"producer {self.producer}")
+
+    # Software side of the rings
+    def post(self, ring, desc):
+        index = self.producer[ring]
+        self.ram.write(RING_BASE[ring] + 64 * index, desc)
+        self.producer[ring] = (index + 1) % (1 << self.size[ring])
+        return index
+
+    async def drain(self, limit=40000):
+        await self.until(lambda: all(self.consumer[r] == self.producer[r] for r in (HIGH, LOW)) and
+                         not int(self.dut.o_busy.value), limit, "rings to drain")
+
+    def finish_checks(self):
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+async def start(dut, seed=1, size=4):
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    env = Env(dut, seed)
+    env.size = {HIGH: size, LOW: size}
+    env.drive()
+    cocotb.start_soon(env.run())
+    await env.cycles(4)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return env
+
+
+def write_cands(env, addr, count, rng):
+    entries = [rng.randbytes(8) for _ in range(count)]
+    env.ram.write(addr, b"".join(entries))
+    return [int.from_bytes(e, "little") for e in entries]
+
+
+def check_decode_result(env, job, tag, mode, result, retired):
+    """The result record of a decode job run by the stand-in: header from the specification, records and hits."""
+    records, hits = job["records"], job["hits"]
+    counts = [sum(1 for r in records if r[0] & 0xF == s) for s in range(ATT_STATUSES)]
+    assert retired["status"] == job["status"]
+    expected = header_bytes(tag, job["status"], mode, len(records), len(hits), counts, retired["cycles"])
+    expected += b"".join(records) + b"".join(hits)
+    got = env.ram.read(result, len(expected))
+    assert got == expected, f"result of tag {tag:#x} differs from the expected record"
+    assert retired["cycles"] > 0
+
+
+def check_header_only(env, tag, status, mode, result, attempts=0, e=0, n=0, cycles=0):
+    expected = header_bytes(tag, status, mode, attempts, 0, skipped_counts(attempts), cycles, e, n)
+    expected += b"".join(bytes([ATT_SKIPPED]) + bytes(15) for _ in range(attempts))
+    got = env.ram.read(result, len(expected))
+    assert got == expected, f"result of tag {tag:#x}: {got.hex()} expected {expected.hex()}"
+
+
+# TESTS
+
+
+@cocotb.test()
+async def jobq_every_mode(dut):
+    """PDCCH, PBCH, an empty PDCCH list and UCI jobs run with the fields of their descriptors."""
+    env = await start(dut, seed=2)
+    rng = random.Random(2)
+    env.banks.ready(0, slot=7, cces=100)
+    env.banks.ready(1, slot=9, cces=128)
+    cands = write_cands(env, 0x20000, 5, rng)
+    env.post(HIGH, pdcch_desc(0xA1, 0x40000, 0x20000, 5, slot=7, list_code=2, rnti_count=3))
+    env.post(HIGH, pbch_desc(0xA2, 0x41000, slot=9, first_cce=40, l_max=64, cell=1007, ssb=6))
+    env.post(HIGH, pdcch_desc(0xA3, 0x42000, 0x20000, 0, slot=7))
+    payload = rng.randbytes(27 * 8)
+    env.ram.write(0x30000, payload)
+    env.post(LOW, uci_desc(0xB1, 0x43000, 0x30000, a=300, e=1000))
+    env.post(LOW, uci_desc(0xB2, 0x44000, 0x30000, a=12, e=21, n=32))
+    env.enable = 1
+    await env.drain()
+
+    pdcch, pbch = env.search.jobs
+    assert pdcch["mode"] == MODE_PDCCH and pdcch["list"] == 2 and pdcch["rnti_count"] == 3
+    assert pdcch["cand_count"] == 5 and pdcch["rnti"] == [0x1000 + r for r in range(8)]
+    assert pdcch["scramble"] == [(0x100 + s, 0x200 + s) for s in range(4)]
+    assert (pdcch["metric_thr"], pdcch["erase_thr"], pdcch["norm_target"]) == (384, 1, 8)
+    assert pdcch["bank"] == 0 and pdcch["bank_cces"] == 100
+    assert pdcch["cand_read"] == cands, "candidate entries read back differ from memory"
+    assert pbch["mode"] == MODE_PBCH and pbch["cand_count"] == 1 and pbch["first_cce"] == 40
+    assert (pbch["l_max"], pbch["cell"], pbch["ssb"], pbch["bank"]) == (64, 1007, 6, 1)
+
+    by_tag = {}
+    for entry in env.retired:
+        by_tag.setdefault(entry["ring"], []).append(entry)
+    high, low = by_tag[HIGH], by_tag[LOW]
+    check_decode_result(env, pdcch, 0xA1, MODE_PDCCH, 0x40000, high[0])
+    check_decode_result(env, pbch, 0xA2, MODE_PBCH, 0x41000, high[1])
+    check_header_only(env, 0xA3, JOB_OK, MODE_PDCCH, 0x42000)
+
+    first, second = env.encoder.started
+    assert (first["a"], first["e"], first["log2_n"]) == (300, 1000, uci_log2_n(300, 1000, 0))
+    assert (second["a"], second["e"], second["log2_n"]) == (12, 21, 5)
+    assert first["words"] == [int.from_bytes(payload[8 * w:8 * w + 8], "little") for w in range(5)]
+    check_header_only(env, 0xB1, JOB_OK, MODE_UCI, 0x43000, e=1000, n=1 << uci_log2_n(300, 1000, 0),
+                      cycles=low[0]["cycles"])
+    check_header_only(env, 0xB2, JOB_OK, MODE_UCI, 0x44000, e=21, n=32, cycles=low[1]["cycles"])
+    assert all(r["status"] == JOB_OK for r in env.retired) and low[0]["cycles"] > 0
+    assert env.steps == {HIGH: 3, LOW: 2} and not env.fetch_errors
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_malformed(dut):
+    """Every job-level check of the specification, with passing neighbours, ends the job with a header."""
+    env = await start(dut, seed=3, size=6)
+    env.banks.ready(0, slot=1)
+    cases = [
+        (HIGH, pdcch_desc(1, 0, 0x20000, 1, 1, mode=4), JOB_MALFORMED, 4),
+        (HIGH, pdcch_desc(2, 0, 0x20000, 1, 1, mode=MODE_UCI), JOB_MALFORMED, MODE_UCI),
+        (HIGH, pdcch_desc(3, 0, 0x20000, 1, 1, list_code=0), JOB_MALFORMED, MODE_PDCCH),
+        (HIGH, pdcch_desc(4, 0, 0x20000, 1, 1, rnti_count=0), JOB_MALFORMED, MODE_PDCCH),
+        (HIGH, pdcch_desc(5, 0, 0x20000, 1, 1, rnti_count=9), JOB_MALFORMED, MODE_PDCCH),
+        (HIGH, pdcch_desc(6, 0, 0x20000, 49, 1), JOB_MALFORMED, MODE_PDCCH),
+        (HIGH, pbch_desc(7, 0, 1, first_cce=121), JOB_MALFORMED, MODE_PBCH),
+        (HIGH, pbch_desc(8, 0, 1, l_max=16), JOB_MALFORMED, MODE_PBCH),
+        (HIGH, pbch_desc(9, 0, 1, cell=1008), JOB_MALFORMED, MODE_PBCH),
+        (HIGH, pbch_desc(10, 0, 1, list_code=0), JOB_MALFORMED, MODE_PBCH),
+        (HIGH, pbch_desc(11, 0, 1, first_cce=120, l_max=4, cell=0), JOB_OK, MODE_PBCH),
+        (HIGH, pdcch_desc(12, 0, 0x20000, 48, 1, rnti_count=8, list_code=1), JOB_OK, MODE_PDCCH),
+        (HIGH, pdcch_desc(13, 0, 0x20000, 1, 1) [:4] + bytes([0xF1]) + pdcch_desc(13, 0, 0x20000, 1, 1)[5:], JOB_OK,
+         MODE_PDCCH),
+        (LOW, pbch_desc(20, 0, 1), JOB_MALFORMED, MODE_PBCH),
+    ]
+    for a, e, n in [(11, 100, 0), (1707, 100, 0), (12, 20, 0), (12, 21, 0), (19, 28, 0), (20, 30, 0), (20, 31, 0),
+                    (100, 8193, 0), (100, 8192, 0), (100, 200, 48), (100, 200, 2048), (100, 200, 64),
+                    (100, 200, 128), (1013, 2000, 0), (1012, 1087, 0), (360, 1088, 0), (359, 1088, 0),
+                    (1706, 10, 0), (12, 21, 16), (30, 41, 32), (30, 41, 64)]:
+        cases.append((LOW, uci_desc(100 + len(cases), 0, 0x30000, a, e, n), uci_checks(a, e, n), MODE_UCI))
+    expected = {HIGH: [], LOW: []}
+    for number, (ring, desc, status, mode) in enumerate(cases):
+        result = 0x50000 + 0x1000 * number
+        desc = desc[:8] + struct.pack("<Q", result) + desc[16:]
+        env.post(ring, desc)
+        expected[ring].append((int.from_bytes(desc[:4], "little"), status, mode, result, desc))
+    env.ram.write(0x20000, bytes(48 * 8))
+    env.ram.write(0x30000, bytes(27 * 8))
+    env.enable = 1
+    await env.drain(80000)
+    got = {HIGH: [r for r in env.retired if r["ring"] == HIGH], LOW: [r for r in env.retired if r["ring"] == LOW]}
+    for ring in (HIGH, LOW):
+        assert [r["status"] for r in got[ring]] == [e[1] for e in expected[ring]], f"ring {ring} statuses"
+        for (tag, status, mode, result, desc), retired in zip(expected[ring], got[ring]):
+            if status in (JOB_MALFORMED, JOB_UNSUPPORTED):
+                check_header_only(env, tag, status, mode, result)
+            elif ring == LOW:
+                a, e, n = struct.unpack("<HHH", desc[24:30])
+                check_header_only(env, tag, status, mode, result, e=e, n=1 << uci_log2_n(a, e, n),
+                                  cycles=retired["cycles"])
+    assert len(env.search.jobs) == 3
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_split_4k(dut):
+    """Candidate list and result writes split at 4 KB boundaries and at 16 beats."""
+    env = await start(dut, seed=4)
+    rng = random.Random(4)
+    env.banks.ready(0, slot=3)
+    cand_addr = 0x21000 - 8 * 20
+    cands = write_cands(env, cand_addr, 48, rng)
+    result = 0x46000 - 8 * 37
+    env.post(HIGH, pdcch_desc(0xC1, result | 0xAB_0000_0000 | 5, cand_addr, 48, slot=3))
+    env.enable = 1
+    await env.drain()
+    job = env.search.jobs[0]
+    assert job["cand_read"] == cands
+    check_decode_result(env, job, 0xC1, MODE_PDCCH, result, env.retired[0])
+    cand_bursts = [(a, n) for a, n, _ in env.reads if 0x20000 <= a < 0x22000]
+    assert cand_bursts == [(cand_addr, 16), (cand_addr + 128, 4), (0x21000, 16), (0x21080, 12)], cand_bursts
+    total = 4 + 2 * 48 + 4 * len(job["hits"])
+    bursts, addr, left = [], result | 0xAB_0000_0000, total
+    while left:
+        beats = min(16, left, (0x1000 - (addr & 0xFFF)) // 8)
+        bursts.append((addr, beats))
+        addr, left = addr + 8 * beats, left - beats
+    assert [(a, n) for a, n, _ in env.writes] == bursts
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_fetch_error_each_beat(dut):
+    """A read error on any descriptor beat writes nothing, logs the descriptor, and the ring moves on."""
+    env = await start(dut, seed=5)
+    env.banks.ready(1, slot=2)
+    env.ram.write(0x20000, bytes(64))
+    for beat in range(8):
+        ring = HIGH if beat % 2 == 0 else LOW
+        result = 0x60000 + 0x1000 * beat
+        env.ram.write(result, b"\xEE" * 64)
+        index = env.post(ring, pdcch_desc(0xD0 + beat, result, 0x20000, 2, slot=2) if ring == HIGH else
+                         uci_desc(0xD0 + beat, result, 0x30000, 40, 100))
+        desc_addr = RING_BASE[ring] + 64 * index
+        env.read_errors = {desc_addr + 8 * beat}
+        env.enable = 1
+        await env.until(lambda: env.consumer[ring] == env.producer[ring] and not int(dut.o_busy.value))
+        env.enable = 0
+        error = env.fetch_errors[-1]
+        assert (error["ring"], error["index"], error["addr"]) == (ring, index, desc_addr)
+        assert env.ram.read(result, 64) == b"\xEE" * 64, "a failed descriptor wrote memory"
+    assert len(env.fetch_errors) == 8 and not env.retired
+    env.read_errors = set()
+    env.post(HIGH, pdcch_desc(0xDF, 0x6F000, 0x20000, 2, slot=2))
+    env.enable = 1
+    await env.drain()
+    assert [r["status"] for r in env.retired] == [JOB_OK]
+    assert env.steps[HIGH] + env.steps[LOW] == 9
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_job_read_errors(dut):
+    """An error on a candidate-list or payload beat ends the job AXI_ERROR with skipped attempts."""
+    env = await start(dut, seed=6)
+    env.banks.ready(0, slot=4)
+    env.ram.write(0x20000, bytes(8 * 20))
+    env.ram.write(0x30000, bytes(8 * 20))
+    env.read_errors = {0x20000 + 8 * 17, 0x30000 + 8 * 3}
+    env.post(HIGH, pdcch_desc(0xE1, 0x70000, 0x20000, 20, slot=4))
+    env.post(LOW, uci_desc(0xE2, 0x71000, 0x30000, 300, 600))
+    env.enable = 1
+    await env.drain()
+    high = [r for r in env.retired if r["ring"] == HIGH][0]
+    low = [r for r in env.retired if r["ring"] == LOW][0]
+    assert high["status"] == JOB_AXI_ERROR and low["status"] == JOB_AXI_ERROR
+    check_header_only(env, 0xE1, JOB_AXI_ERROR, MODE_PDCCH, 0x70000, attempts=20)
+    check_header_only(env, 0xE2, JOB_AXI_ERROR, MODE_UCI, 0x71000, cycles=low["cycles"])
+    assert not env.search.jobs and not env.encoder.started
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_result_write_error(dut):
+    """An error response on one result burst keeps writing, retires the job and names the first failing burst."""
+    env = await start(dut, seed=7)
+    env.banks.ready(0, slot=4)
+    write_cands(env, 0x20000, 30, random.Random(7))
+    result = 0x72000 - 8 * 6
+    env.write_errors = {result + 8 * 30, result + 8 * 50}
+    env.post(HIGH, pdcch_desc(0xF1, result, 0x20000, 30, slot=4))
+    env.enable = 1
+    await env.drain()
+    retired = env.retired[0]
+    assert retired["status"] == JOB_OK and retired["result_error"] == 1
+    assert retired["result_error_addr"] == 0x72000 + 8 * 16, hex(retired["result_error_addr"])
+    job = env.search.jobs[0]
+    expected = header_bytes(0xF1, JOB_OK, MODE_PDCCH, 30, len(job["hits"]),
+                            [sum(1 for r in job["records"] if r[0] & 0xF == s) for s in range(ATT_STATUSES)],
+                            retired["cycles"]) + b"".join(job["records"])
+    assert env.ram.read(result, 8 * 6) == expected[:48], "the burst before the failing one is written"
+    assert env.steps[HIGH] == 1
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_stale_slot(dut):
+    """A waiting job ends STALE_SLOT after WAIT_TICKS ticks or at a later slot, while UCI jobs use the engine."""
+    env = await start(dut, seed=8)
+    env.ram.write(0x30000, bytes(8 * 4))
+    env.post(HIGH, pdcch_desc(0x11, 0x73000, 0x20000, 3, slot=10))
+    env.ram.write(0x20000, bytes(24))
+    env.post(LOW, uci_desc(0x12, 0x74000, 0x30000, 100, 300))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    await env.until(lambda: len(env.retired) == 1, label="UCI job while the decode job waits")
+    assert env.retired[0]["ring"] == LOW and int(dut.o_waiting.value) == 1
+    for _ in range(2):
+        await env.cycles(30)
+        env.tick = 1
+    await env.until(lambda: len(env.retired) == 2)
+    assert env.retired[1]["status"] == JOB_STALE_SLOT
+    check_header_only(env, 0x11, JOB_STALE_SLOT, MODE_PDCCH, 0x73000, attempts=3)
+
+    env.post(HIGH, pbch_desc(0x13, 0x75000, slot=0xFFF0))
+    await env.until(lambda: int(dut.o_waiting.value), label="second job to wait")
+    await env.cycles(20)
+    env.banks.filling(1, slot=0x0005)
+    await env.until(lambda: len(env.retired) == 3)
+    assert env.retired[2]["status"] == JOB_STALE_SLOT
+    check_header_only(env, 0x13, JOB_STALE_SLOT, MODE_PBCH, 0x75000, attempts=1)
+
+    env.post(HIGH, pbch_desc(0x14, 0x76000, slot=0x0009))
+    await env.until(lambda: int(dut.o_waiting.value), label="job behind the filling slot to wait")
+    await env.cycles(60)
+    assert len(env.retired) == 3, "an earlier slot in a bank is not a later slot"
+    for _ in range(2):
+        await env.cycles(30)
+        env.tick = 1
+    await env.until(lambda: len(env.retired) == 4)
+    assert env.retired[3]["status"] == JOB_STALE_SLOT
+
+    env.banks.state[1] = BANK_EMPTY
+    env.post(HIGH, pbch_desc(0x15, 0x77000, slot=0x0020))
+    await env.until(lambda: int(dut.o_waiting.value), label="third job to wait")
+    await env.cycles(15)
+    env.banks.ready(0, slot=0x0020)
+    await env.drain()
+    assert env.retired[4]["status"] == JOB_OK and len(env.search.jobs) == 1
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_deadline(dut):
+    """A locked bank that expires before or during the job reaches kal_srch as a deadline."""
+    env = await start(dut, seed=9)
+    env.banks.ready(0, slot=5)
+    write_cands(env, 0x20000, 10, random.Random(9))
+    env.search.hold = True
+    env.post(HIGH, pdcch_desc(0x21, 0x78000, 0x20000, 10, slot=5))
+    env.enable = 1
+    await env.until(lambda: env.search.busy, label="search start")
+    await env.cycles(20)
+    env.banks.expire_bank(0)
+    await env.drain()
+    assert env.retired[0]["status"] == JOB_OK
+    assert env.retired[0]["deadline"] == int(any(r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED)
+                                                 for r in env.search.jobs[0]["records"]))
+    assert env.search.jobs[0]["deadline_seen"]
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_abort_running(dut):
+    """CTRL.ABORT ends the running decode job and completes once its result has retired."""
+    env = await start(dut, seed=10)
+    env.banks.ready(0, slot=5)
+    write_cands(env, 0x20000, 12, random.Random(10))
+    env.search.hold = True
+    env.post(HIGH, pdcch_desc(0x31, 0x79000, 0x20000, 12, slot=5))
+    env.post(HIGH, pdcch_desc(0x32, 0x7A000, 0x20000, 12, slot=5))
+    env.enable = 1
+    await env.until(lambda: env.search.busy, label="search start")
+    await env.cycles(10)
+    env.abort = 1
+    await env.until(lambda: env.abort_done == 1, label="abort done")
+    assert [r["status"] for r in env.retired] == [JOB_ABORTED]
+    assert env.search.jobs[0]["records"] and not int(dut.o_busy.value)
+    env.enable = 0
+    await env.cycles(200)
+    assert env.consumer[HIGH] == 1, "no descriptor is fetched while ENABLE is 0"
+    env.search.hold = False
+    env.enable = 1
+    await env.drain()
+    assert [r["status"] for r in env.retired] == [JOB_ABORTED, JOB_OK]
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_abort_waiting(dut):
+    """CTRL.ABORT ends a waiting decode job and a running UCI job, each with its result."""
+    env = await start(dut, seed=11)
+    env.ram.write(0x30000, bytes(8 * 4))
+    env.ram.write(0x20000, bytes(8 * 6))
+    env.post(HIGH, pdcch_desc(0x41, 0x7B000, 0x20000, 6, slot=10))
+    env.post(LOW, uci_desc(0x42, 0x7C000, 0x30000, 100, 300))
+    env.encoder.stalled = False
+    env.enable = 1
+    await env.until(lambda: env.encoder.busy, label="UCI encode start")
+    assert int(dut.o_waiting.value) == 1
+    env.abort = 1
+    await env.until(lambda: env.abort_done == 1, label="abort done")
+    statuses = {r["ring"]: r["status"] for r in env.retired}
+    assert statuses == {HIGH: JOB_ABORTED, LOW: JOB_ABORTED}, statuses
+    check_header_only(env, 0x41, JOB_ABORTED, MODE_PDCCH, 0x7B000, attempts=6)
+    low = [r for r in env.retired if r["ring"] == LOW][0]
+    check_header_only(env, 0x42, JOB_ABORTED, MODE_UCI, 0x7C000, cycles=low["cycles"])
+    assert env.encoder.started[0].get("aborted")
+
+    env.abort = 1
+    await env.until(lambda: env.abort_done == 2, limit=5, label="abort with no job held")
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_uci_stall(dut):
+    """A UCI packet that has not left the port holds back the low ring but never the decode jobs."""
+    env = await start(dut, seed=14)
+    env.banks.ready(0, slot=3)
+    env.ram.write(0x30000, bytes(8 * 4))
+    write_cands(env, 0x20000, 4, random.Random(14))
+    env.encoder.stalled = True
+    env.post(LOW, uci_desc(0x61, 0x7D000, 0x30000, 100, 300))
+    env.post(HIGH, pdcch_desc(0x62, 0x7E000, 0x20000, 4, slot=3))
+    env.enable = 1
+    await env.until(lambda: len(env.retired) == 1, label="decode job")
+    await env.cycles(100)
+    assert env.retired[0]["ring"] == HIGH and env.consumer[LOW] == 0
+    assert not [r for r in env.reads if RING_BASE[LOW] <= r[0] < RING_BASE[LOW] + 0x1000]
+    env.encoder.stalled = False
+    await env.drain()
+    assert [r["ring"] for r in env.retired] == [HIGH, LOW] and env.retired[1]["status"] == JOB_OK
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_backpressure(dut):
+    """Many mixed jobs with random stalls on every AXI4 channel keep ring order and exact results."""
+    env = await start(dut, seed=12, size=3)
+    rng = random.Random(12)
+    env.set_pauses(0.4)
+    env.banks.ready(0, slot=1)
+    env.banks.ready(1, slot=2)
+    expected = {HIGH: [], LOW: []}
+    env.enable = 1
+    for number in range(24):
+        if rng.random() < 0.6:
+            count = rng.randrange(0, 49)
+            cand = 0x20000 + 0x400 * number
+            cands = write_cands(env, cand, count, rng)
+            desc = pdcch_desc(0x100 + number, 0x80000 + 0x2000 * number - 8 * rng.randrange(40), cand, count,
+                              slot=rng.choice([1, 2]))
+            ring = HIGH
+        else:
+            a = rng.randrange(12, 1013)
+            e = rng.randrange(uci_k(a) + 3, 1088 if a >= 360 else 4000)
+            env.ram.write(0x30000 + 0x400 * number, rng.randbytes(27 * 8))
+            desc = uci_desc(0x100 + number, 0x80000 + 0x2000 * number, 0x30000 + 0x400 * number, a, e)
+            cands, ring = None, LOW
+        await env.until(lambda: (env.producer[ring] + 1) % 8 != env.consumer[ring], label="ring space")
+        env.post(ring, desc)
+        expected[ring].append((desc, cands))
+    await env.drain(200000)
+    for ring in (HIGH, LOW):
+        retired = [r for r in env.retired if r["ring"] == ring]
+        assert len(retired) == len(expected[ring]) and all(r["status"] == JOB_OK for r in retired)
+    search_jobs = iter(env.search.jobs)
+    for (desc, cands), retired in zip(expected[HIGH], [r for r in env.retired if r["ring"] == HIGH]):
+        tag, result, count = int.from_bytes(desc[:4], "little"), struct.unpack("<Q", desc[8:16])[0], desc[7]
+        if count == 0:
+            check_header_only(env, tag, JOB_OK, MODE_PDCCH, result)
+            continue
+        job = next(search_jobs)
+        assert job.get("cand_read") == cands
+        check_decode_result(env, job, tag, MODE_PDCCH, result, retired)
+    assert env.steps[HIGH] == len(expected[HIGH]) and env.steps[LOW] == len(expected[LOW])
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_reset(dut):
+    """Reset alone keeps the port quiet, reset in mid-burst abandons it, and a job starts the cycle after reset."""
+    env = await start(dut, seed=13)
+    env.set_pauses(0.3)
+    env.banks.ready(0, slot=1)
+    write_cands(env, 0x20000, 48, random.Random(13))
+    env.post(HIGH, pdcch_desc(0x51, 0x90000, 0x20000, 48, slot=1))
+    env.enable = 1
+    await env.until(lambda: int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value), label="result write")
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await env.cycles(5)
+    for name in ("m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "o_busy",
+                 "o_consumer_step", "o_job_retire", "o_lock_req"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+
+    # kal_regs clears its indices with the block, and the job is posted again
+    env.consumer = {HIGH: 0, LOW: 0}
+    env.producer = {HIGH: 0, LOW: 0}
+    env.retired.clear()
+    env.search = Search(env)
+    env.set_pauses(0)
+    env.post(HIGH, pdcch_desc(0x52, 0x91000, 0x20000, 48, slot=1))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    reset_cycle = env.cycle
+    await env.drain()
+    first_read = [r for r in env.reads if r[2] > reset_cycle][0]
+    assert first_read[0] == RING_BASE[HIGH] and first_read[2] - reset_cycle <= 3, first_read
+    check_decode_result(env, env.search.jobs[0], 0x52, MODE_PDCCH, 0x91000, env.retired[0])
+    env.finish_checks()
+
+
+def test_jobq():
+    kal_sim.run("kal_jobq", "kal_jobq", "test_jobq", filelists=["kal_jobq"])

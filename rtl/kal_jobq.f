@@ -1,0 +1,8 @@
+rtl/kal_pkg.sv
+rtl/kal_regs_pkg.sv
+rtl/kal_jobq_pkg.sv
+rtl/kal_regarray.sv
+rtl/kal_axi_rd.sv
+rtl/kal_jobq_wr.sv
+rtl/kal_jobq_desc.sv
+rtl/kal_jobq.sv
