@@ -1,0 +1,180 @@
+// UCI u vector with PC bits, and polar encoding in place.
+module kal_enc_polar
+  import kal_pkg::*;
+  import kal_enc_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      i_start,         // construction tables are current
+    input  logic                      i_abort,
+    input  logic [       LOG_N_W-1:0] i_log2_n,        // held for the whole job
+    input  logic [      N_MAX_UL-1:0] i_frozen,        // PC bits included
+    input  logic [      N_MAX_UL-1:0] i_pc,
+    input  logic [    PLACE_BITS-1:0] i_stream_bits,
+    input  logic [WINDOW_COUNT_W-1:0] i_stream_count,
+    output logic                      o_take,
+    output logic [ PLACE_COUNT_W-1:0] o_take_bits,
+    output logic                      o_done,          // o_x holds the codeword
+    output logic [      N_MAX_UL-1:0] o_x
+);
+
+  localparam int unsigned STAGE_COUNT_W = $clog2(LOG_N_MAX_UL);
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_PLACE,
+    PHASE_BUTTERFLY
+  } phase_e;
+
+  phase_e                                        phase_r;
+  logic   [  PLACE_CHUNK_W:0]                    load_chunk_r;
+  logic   [  PLACE_CHUNK_W:0]                    chunks;
+  logic                                          mask_valid_r;
+  logic   [PLACE_CHUNK_W-1:0]                    mask_chunk_r;
+  logic   [   PLACE_BITS-1:0]                    info_r;
+  logic   [   PLACE_BITS-1:0]                    pc_r;
+  logic   [PLACE_COUNT_W-1:0]                    info_count_r;
+  logic   [   PLACE_BITS-1:0][PLACE_COUNT_W-2:0] prefix_r;  // info bits below each position
+  logic   [    PC_PERIOD-1:0]                    parity_r;  // entry j: class of chunk start + j
+  logic   [STAGE_COUNT_W-1:0]                    stage_r;
+  logic   [     N_MAX_UL-1:0]                    u_r;
+  logic                                          done_r;
+
+  assign chunks = (PLACE_CHUNK_W + 1)'(1) << (i_log2_n - LOG_N_W'(SUBBLOCK_LOG2));
+
+  // MASK STAGE
+  logic                  load;
+  logic                  take;
+  logic [PLACE_BITS-1:0] info_in;
+  logic [PLACE_BITS-1:0] pc_in;
+
+  assign take = phase_r == PHASE_PLACE && mask_valid_r && i_stream_count >= WINDOW_COUNT_W'(info_count_r);
+  assign load = phase_r == PHASE_PLACE && load_chunk_r < chunks && (!mask_valid_r || take);
+
+  always_comb begin
+    info_in = '0;
+    pc_in   = '0;
+    for (int c = 0; c < PLACE_CHUNKS; c++) begin
+      if (load_chunk_r[PLACE_CHUNK_W-1:0] == PLACE_CHUNK_W'(c)) begin
+        info_in = ~i_frozen[c*PLACE_BITS+:PLACE_BITS];
+        pc_in   = i_pc[c*PLACE_BITS+:PLACE_BITS];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [PLACE_COUNT_W-1:0] running;
+    if (load) begin
+      running = '0;
+      for (int i = 0; i < PLACE_BITS; i++) begin
+        prefix_r[i] <= running[PLACE_COUNT_W-2:0];
+        running = running + PLACE_COUNT_W'(info_in[i]);
+      end
+      info_r       <= info_in;
+      pc_r         <= pc_in;
+      info_count_r <= running;
+      mask_chunk_r <= load_chunk_r[PLACE_CHUNK_W-1:0];
+    end
+  end
+
+  // PLACEMENT WITH PC BITS
+  // The shift register y0..y4 is kept as five parities, one per class of u index modulo 5. A PC bit takes the
+  // parity of the earlier information bits of its class.
+  logic [PLACE_BITS-1:0] u_chunk;
+  logic [ PC_PERIOD-1:0] parity_nxt;
+
+  always_comb begin
+    logic [PC_PERIOD-1:0] running;
+    logic                 info_bit;
+    running = parity_r;
+    for (int i = 0; i < PLACE_BITS; i++) begin
+      info_bit = info_r[i] & i_stream_bits[prefix_r[i]];
+      u_chunk[i] = info_bit | (pc_r[i] & running[i%PC_PERIOD]);
+      running[i%PC_PERIOD] = running[i%PC_PERIOD] ^ info_bit;
+    end
+    for (int j = 0; j < PC_PERIOD; j++) parity_nxt[j] = running[(j+PLACE_BITS)%PC_PERIOD];
+  end
+
+  // CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_r      <= PHASE_IDLE;
+      load_chunk_r <= '0;
+      mask_valid_r <= 1'b0;
+      parity_r     <= '0;
+      stage_r      <= '0;
+      done_r       <= 1'b0;
+    end else if (i_abort) begin
+      phase_r      <= PHASE_IDLE;
+      mask_valid_r <= 1'b0;
+      done_r       <= 1'b0;
+    end else if (i_start) begin
+      phase_r      <= PHASE_PLACE;
+      load_chunk_r <= '0;
+      mask_valid_r <= 1'b0;
+      parity_r     <= '0;
+      stage_r      <= '0;
+      done_r       <= 1'b0;
+    end else begin
+      if (load) load_chunk_r <= load_chunk_r + 1'b1;
+      if (load) mask_valid_r <= 1'b1;
+      else if (take) mask_valid_r <= 1'b0;
+      if (take) parity_r <= parity_nxt;
+
+      if (take && (PLACE_CHUNK_W + 1)'(mask_chunk_r) == chunks - 1'b1) phase_r <= PHASE_BUTTERFLY;
+
+      done_r <= 1'b0;
+      if (phase_r == PHASE_BUTTERFLY) begin
+        stage_r <= stage_r + 1'b1;
+        if (LOG_N_W'(stage_r) == i_log2_n - 1'b1) begin
+          phase_r <= PHASE_IDLE;
+          done_r  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // U REGISTER AND BUTTERFLY
+  // Stage s adds u[i + 2^s] into u[i] for every i with bit s clear, giving x = u G_N without bit reversal.
+  function automatic logic [LOG_N_MAX_UL-1:0][N_MAX_UL-1:0] stage_masks();
+    logic [LOG_N_MAX_UL-1:0][N_MAX_UL-1:0] masks;
+    for (int s = 0; s < LOG_N_MAX_UL; s++) begin
+      for (int i = 0; i < N_MAX_UL; i++) masks[s][i] = ((i >> s) & 1) == 0;
+    end
+    return masks;
+  endfunction
+
+  localparam logic [LOG_N_MAX_UL-1:0][N_MAX_UL-1:0] STAGE_MASK = stage_masks();
+
+  logic [N_MAX_UL-1:0] butterfly;
+
+  always_comb begin
+    butterfly = u_r;
+    for (int s = 0; s < LOG_N_MAX_UL; s++) begin
+      if (stage_r == STAGE_COUNT_W'(s)) butterfly = u_r ^ ((u_r >> (1 << s)) & STAGE_MASK[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      for (int c = 0; c < PLACE_CHUNKS; c++) begin
+        if (mask_chunk_r == PLACE_CHUNK_W'(c)) u_r[c*PLACE_BITS+:PLACE_BITS] <= u_chunk;
+      end
+    end else if (phase_r == PHASE_BUTTERFLY) begin
+      u_r <= butterfly;
+    end
+  end
+
+  assign o_take      = take;
+  assign o_take_bits = info_count_r;
+  assign o_done      = done_r;
+  assign o_x         = u_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> 32'(i_log2_n) >= LOG_N_MIN && 32'(i_log2_n) <= LOG_N_MAX_UL);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (PLACE_CHUNK_W + 1)'(mask_chunk_r) < chunks);
+  assert property (@(posedge clk) disable iff (!rst_n) phase_r == PHASE_BUTTERFLY |-> LOG_N_W'(stage_r) < i_log2_n);
+`endif
+
+endmodule
