@@ -30,7 +30,7 @@ lint: format-check lint-verilator lint-slang
 
 # Each loop runs every top before it fails, so one run reports every failing top.
 lint-verilator:
-	failed=""; \
+	@failed=""; \
 	verilator --lint-only -Wall $(LINT_WAIVERS) $(PACKAGES) || failed="$$failed packages"; \
 	for top in $(TOPS); do \
 	  echo "verilator lint $$top"; \
@@ -40,7 +40,7 @@ lint-verilator:
 	if [[ -n "$$failed" ]]; then echo "verilator lint failed:$$failed"; exit 1; fi
 
 lint-slang:
-	failed=""; \
+	@failed=""; \
 	slang -q -Werror --lint-only $(PACKAGES) || failed="$$failed packages"; \
 	for top in $(TOPS); do \
 	  echo "slang $$top"; \
@@ -49,10 +49,10 @@ lint-slang:
 	if [[ -n "$$failed" ]]; then echo "slang failed:$$failed"; exit 1; fi
 
 # Slang drives an undriven variable with constant x, and opt_clean turns that into a module-level connect, so
-# such a connect is reported as an undriven net. An x inside a cell (a mux default, say) is not.
+# such a connect is reported as an undriven net. The x defaults of proc's muxes are folded away first.
 elab:
-	mkdir -p $(ELAB_DIR)
-	failed=""; \
+	@mkdir -p $(ELAB_DIR)
+	@failed=""; \
 	for top in $(TOPS); do \
 	  echo "yosys elab $$top"; \
 	  if ! yosys -q -l $(ELAB_DIR)/$$top.log -p " \
@@ -64,6 +64,7 @@ elab:
 	    flatten; \
 	    check -assert; \
 	    select -assert-none t:\$$mem t:\$$mem_v2; \
+	    opt_expr -mux_undef; \
 	    opt_clean; \
 	    write_rtlil $(ELAB_DIR)/$$top.il"; then \
 	    failed="$$failed $$top"; \
