@@ -215,6 +215,14 @@ package kal_pkg;
     logic [K_MAX_DL-1:0][K_W-1:0] crc_idx;     // natural CRC-chain index of the j-th info bit in decoding order
   } cons_tables_t;
 
+  // INGEST BANK STATES
+  typedef enum logic [1:0] {
+    BANK_EMPTY   = 2'd0,
+    BANK_FILLING = 2'd1,
+    BANK_READY   = 2'd2,
+    BANK_EXPIRED = 2'd3
+  } bank_state_e;
+
   // RATE MATCHING CLASS
   typedef enum logic [1:0] {
     RM_REPEAT   = 2'd0,

@@ -133,14 +133,6 @@ package kal_regs_pkg;
   localparam int unsigned NORM_TARGET_MIN = 1;
   localparam int unsigned NORM_TARGET_MAX = 31;
 
-  // BANK STATES
-  typedef enum logic [BANK_STATE_W-1:0] {
-    BANK_EMPTY   = 2'd0,
-    BANK_FILLING = 2'd1,
-    BANK_READY   = 2'd2,
-    BANK_EXPIRED = 2'd3
-  } bank_state_e;
-
   // AXI RESPONSES
   localparam logic [1:0] RESP_OKAY = 2'b00;
 

@@ -175,7 +175,7 @@ def test_codes_match(maps):
                  n[4:] not in members}
         assert extra <= {"KAL_ATT_STATUS_COUNT"}, f"header codes missing in the RTL: {extra}"
     assert header["KAL_ATT_STATUS_COUNT"] == len(pkg["enum:att_status_e"])
-    for name, value in regs["enum:bank_state_e"].items():
+    for name, value in pkg["enum:bank_state_e"].items():
         assert header[f"KAL_{name}"] == value, name
         checked += 1
     assert checked == 3 + 6 + 11 + 4
