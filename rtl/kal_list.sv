@@ -1,0 +1,519 @@
+// List manager of the SCL decoder core: metrics, pointers, survivors and the winner.
+module kal_list
+  import kal_pkg::*;
+#(
+    parameter int unsigned L         = L_MAX,
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_DL
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      i_init,
+    input  core_att_t                                                 i_att,
+    input  logic         [  K_MAX_DL-1:0][       K_W-1:0]             i_crc_idx,
+    input  logic                                                      i_op_wr,
+    input  logic         [   STAGE_W-1:0]                             i_op_wr_stage,
+    input  logic                                                      i_beta_rd,
+    input  logic         [   STAGE_W-1:0]                             i_beta_stage,
+    input  logic         [   CHUNK_W-1:0]                             i_beta_chunk,
+    output logic         [     L_MAX-1:0][     LANES-1:0]             o_beta,
+    input  logic                                                      i_leaf_valid,
+    input  logic                                                      i_leaf_frozen,
+    input  logic         [LEAF_IDX_W-1:0]                             i_leaf_idx,
+    input  logic         [ LEAF_BITS-1:0]                             i_leaf_frozen_bits,
+    input  logic         [   STAGE_W-1:0]                             i_leaf_store_stage,
+    input  logic                                                      i_leaf_last,
+    input  logic         [     L_MAX-1:0][      PM_W-1:0]             i_frozen_metric,
+    input  logic         [     L_MAX-1:0]                             i_surv_valid,
+    input  logic         [     L_MAX-1:0][    PATH_W-1:0]             i_surv_parent,
+    input  logic         [     L_MAX-1:0][ PATTERN_W-1:0]             i_surv_pattern,
+    input  logic         [     L_MAX-1:0][      PM_W-1:0]             i_surv_metric,
+    output logic         [     L_MAX-1:0][ROW_STAGES-1:0][PATH_W-1:0] o_ptr,
+    output logic         [     L_MAX-1:0][      PM_W-1:0]             o_pm,
+    output logic         [     L_MAX-1:0]                             o_active,
+    output logic                                                      o_status_valid,
+    output logic                                                      o_all_failed,
+    output logic                                                      o_gate_exceeded,
+    output logic                                                      o_final_valid,
+    output core_result_t                                              o_final,
+    output logic                                                      o_trace_valid,
+    output core_trace_t                                               o_trace
+);
+
+  localparam int unsigned STAGE_TOP = LOG_N_MAX - 1;
+  localparam int unsigned K_LIVE = (K_MAX_DL < (1 << LOG_N_MAX)) ? K_MAX_DL : (1 << LOG_N_MAX);
+  localparam int unsigned COUNT_W = PATH_W + 1;
+
+  typedef logic [ROW_STAGES-1:0][PATH_W-1:0] ptr_vec_t;
+
+  // LIST STATE
+  ptr_vec_t [   L_MAX-1:0]                ptr_r;
+  ptr_vec_t [   L_MAX-1:0]                ptr_nxt;
+  logic     [   L_MAX-1:0][     PM_W-1:0] pm_r;
+  logic     [   L_MAX-1:0][     PM_W-1:0] pm_nxt;
+  logic     [   L_MAX-1:0]                active_r;
+  logic     [   L_MAX-1:0]                active_nxt;
+  logic     [OFFSET_W-1:0]                offset_r;
+  logic     [OFFSET_W-1:0]                offset_nxt;
+
+  // LEAF INPUT SELECTION
+  // A frozen leaf keeps the path order, so each path is its own parent with pattern 0.
+  logic     [   L_MAX-1:0][   PATH_W-1:0] leaf_parent;
+  logic     [   L_MAX-1:0][PATTERN_W-1:0] leaf_pattern;
+  ptr_vec_t [   L_MAX-1:0]                leaf_ptr;
+  logic                                   leaf_update;  // non-frozen leaf
+
+  assign leaf_update = i_leaf_valid && !i_leaf_frozen;
+
+  always_comb begin
+    for (int r = 0; r < L_MAX; r++) begin
+      leaf_parent[r]  = i_leaf_frozen ? PATH_W'(r) : i_surv_parent[r];
+      leaf_pattern[r] = i_leaf_frozen ? '0 : i_surv_pattern[r];
+      leaf_ptr[r]     = ptr_r[leaf_parent[r]];
+    end
+  end
+
+  // INFORMATION SLOTS
+  // Slot s is the s-th unfrozen u bit of the leaf in decoding order.
+  logic [LEAF_BITS-1:0]                info_valid;
+  logic [    L_MAX-1:0][LEAF_BITS-1:0] info_bit;
+  logic [LEAF_BITS-1:0][LEAF_BITS-1:0] slot_u;  // one-hot u position of slot s
+  logic [          2:0]                info_count;
+
+  always_comb begin
+    slot_u     = '0;
+    info_count = '0;
+    for (int i = 0; i < LEAF_BITS; i++) begin
+      if (!i_leaf_frozen_bits[i]) begin
+        slot_u[info_count[1:0]][i] = 1'b1;
+        info_count = info_count + 3'd1;
+      end
+    end
+    for (int s = 0; s < LEAF_BITS; s++) info_valid[s] = leaf_update && (3'(s) < info_count);
+    for (int r = 0; r < L_MAX; r++) begin
+      for (int s = 0; s < LEAF_BITS; s++) begin
+        info_bit[r][s] = 1'b0;
+        for (int i = 0; i < LEAF_BITS; i++) begin
+          if (slot_u[s][i] && leaf_pattern[r][LEAF_BITS-1-i]) info_bit[r][s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // FROZEN LEAF MINIMUM
+  // Pairwise compares in one level, then a one-hot select, to keep the frozen path short.
+  logic [L_MAX-1:0] frozen_is_min;
+  logic [ PM_W-1:0] frozen_min;
+
+  always_comb begin
+    frozen_is_min = '0;
+    frozen_min    = '0;
+    for (int i = 0; i < L; i++) begin
+      frozen_is_min[i] = active_r[i];
+      for (int j = 0; j < L; j++) begin
+        if (j < i && active_r[j] && i_frozen_metric[j] <= i_frozen_metric[i]) frozen_is_min[i] = 1'b0;
+        if (j > i && active_r[j] && i_frozen_metric[j] < i_frozen_metric[i]) frozen_is_min[i] = 1'b0;
+      end
+    end
+    for (int i = 0; i < L; i++) begin
+      if (frozen_is_min[i]) frozen_min |= i_frozen_metric[i];
+    end
+  end
+
+  // SURVIVOR APPLICATION
+  logic [  PM_W-1:0] leaf_min;
+  logic [OFFSET_W:0] offset_sum;
+
+  assign leaf_min   = i_leaf_frozen ? frozen_min : (i_surv_valid[0] ? i_surv_metric[0] : '0);
+  assign offset_sum = {1'b0, offset_r} + (OFFSET_W + 1)'(leaf_min);
+
+  always_comb begin
+    ptr_nxt    = ptr_r;
+    pm_nxt     = pm_r;
+    active_nxt = active_r;
+    offset_nxt = offset_r;
+
+    if (i_init) begin
+      ptr_nxt       = '0;
+      pm_nxt        = '0;
+      active_nxt    = '0;
+      active_nxt[0] = 1'b1;
+      offset_nxt    = '0;
+    end else begin
+      if (i_leaf_valid) begin
+        offset_nxt = offset_sum[OFFSET_W] ? '1 : offset_sum[OFFSET_W-1:0];
+        for (int r = 0; r < L; r++) begin
+          ptr_nxt[r] = leaf_ptr[r];
+          if (i_leaf_store_stage >= STAGE_W'(STAGE_LEAF) && i_leaf_store_stage <= STAGE_W'(STAGE_TOP)) begin
+            ptr_nxt[r][i_leaf_store_stage-STAGE_W'(STAGE_LEAF)] = PATH_W'(r);
+          end
+          if (i_leaf_frozen) begin
+            pm_nxt[r] = active_r[r] ? i_frozen_metric[r] - frozen_min : '0;
+          end else begin
+            active_nxt[r] = i_surv_valid[r];
+            pm_nxt[r]     = i_surv_valid[r] ? i_surv_metric[r] - leaf_min : '0;
+          end
+        end
+      end
+
+      // Tree writes
+      if (i_op_wr && i_op_wr_stage >= STAGE_W'(STAGE_LEAF) && i_op_wr_stage <= STAGE_W'(STAGE_TOP)) begin
+        for (int l = 0; l < L; l++) ptr_nxt[l][i_op_wr_stage-STAGE_W'(STAGE_LEAF)] = PATH_W'(l);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_r    <= '0;
+      pm_r     <= '0;
+      active_r <= '0;
+      offset_r <= '0;
+    end else begin
+      ptr_r    <= ptr_nxt;
+      pm_r     <= pm_nxt;
+      active_r <= active_nxt;
+      offset_r <= offset_nxt;
+    end
+  end
+
+  assign o_ptr    = ptr_r;
+  assign o_pm     = pm_r;
+  assign o_active = active_r;
+
+  // PARTIAL SUMS AND DECIDED BITS
+  logic [LEAF_BITS-1:0][     K_W-1:0] slot_pos;
+  logic [    L_MAX-1:0][K_MAX_DL-1:0] decided;
+
+  kal_psum #(
+      .L        (L),
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_psum (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_init            (i_init),
+      .i_ptr             (ptr_r),
+      .i_leaf_valid      (i_leaf_valid),
+      .i_leaf_frozen     (i_leaf_frozen),
+      .i_leaf_parent     (leaf_parent),
+      .i_leaf_ptr        (leaf_ptr),
+      .i_leaf_pattern    (leaf_pattern),
+      .i_leaf_store_stage(i_leaf_store_stage),
+      .i_info_valid      (info_valid),
+      .i_info_bit        (info_bit),
+      .i_info_pos        (slot_pos),
+      .i_beta_rd         (i_beta_rd),
+      .i_beta_stage      (i_beta_stage),
+      .i_beta_chunk      (i_beta_chunk),
+      .o_beta            (o_beta),
+      .o_decided         (decided)
+  );
+
+  // CRC STATE
+  logic                           crc_ready;
+  logic [L_MAX-1:0]               failed;
+  logic [L_MAX-1:0]               unmasked_ok;
+  logic [L_MAX-1:0][RNTI_MAX-1:0] alive;
+
+  kal_crc #(
+      .L(L)
+  ) u_crc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_init       (i_init),
+      .i_mode       (i_att.mode),
+      .i_a          (i_att.a),
+      .i_rnti_valid (i_att.rnti_valid),
+      .i_rnti       (i_att.rnti),
+      .i_crc_idx    (i_crc_idx),
+      .i_update     (leaf_update),
+      .i_info_valid (info_valid),
+      .i_parent     (leaf_parent),
+      .i_info_bit   (info_bit),
+      .o_ready      (crc_ready),
+      .o_slot_pos   (slot_pos),
+      .o_failed     (failed),
+      .o_unmasked_ok(unmasked_ok),
+      .o_alive      (alive)
+  );
+
+  // LEAF PIPELINE
+  logic leaf_d1_r;
+  logic last_d1_r;
+  logic final_d2_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_init) begin
+      leaf_d1_r      <= 1'b0;
+      last_d1_r      <= 1'b0;
+      o_status_valid <= 1'b0;
+      final_d2_r     <= 1'b0;
+      o_final_valid  <= 1'b0;
+    end else begin
+      leaf_d1_r      <= i_leaf_valid;
+      last_d1_r      <= i_leaf_valid && i_leaf_last;
+      o_status_valid <= leaf_d1_r;
+      final_d2_r     <= last_d1_r;
+      o_final_valid  <= final_d2_r;
+    end
+  end
+
+  // TRACE
+  logic [LEAF_IDX_W-1:0]                trace_leaf_r;
+  logic                                 trace_frozen_r;
+  logic [     L_MAX-1:0][   PATH_W-1:0] trace_parent_r;
+  logic [     L_MAX-1:0][PATTERN_W-1:0] trace_pattern_r;
+
+  always_ff @(posedge clk) begin
+    if (i_leaf_valid) begin
+      trace_leaf_r    <= i_leaf_idx;
+      trace_frozen_r  <= i_leaf_frozen;
+      trace_parent_r  <= leaf_parent;
+      trace_pattern_r <= leaf_pattern;
+    end
+  end
+
+  assign o_trace_valid = leaf_d1_r;
+
+  always_comb begin
+    o_trace        = '0;
+    o_trace.leaf   = trace_leaf_r;
+    o_trace.frozen = trace_frozen_r;
+    o_trace.active = active_r;
+    o_trace.pm     = pm_r;
+    o_trace.offset = offset_r;
+    o_trace.failed = failed;
+    o_trace.alive  = alive;
+    for (int r = 0; r < L; r++) begin
+      o_trace.parent[r]  = trace_parent_r[r];
+      o_trace.pattern[r] = trace_pattern_r[r];
+    end
+  end
+
+  // STATUS
+  // Absolute metrics are compared as PM against gate - OFFSET, which needs no 20-bit add per path.
+  // A gate at the saturation value is never exceeded, because the absolute metric saturates there.
+  logic             crc_mode;
+  logic [L_MAX-1:0] unfailed;  // counts for early stop and gate
+  logic [L_MAX-1:0] exceeded;
+  logic [ABS_W-1:0] gate_margin;
+
+  assign crc_mode    = (i_att.mode != CORE_NOCRC);
+  assign gate_margin = i_att.gate - offset_r;
+
+  always_comb begin
+    for (int l = 0; l < L_MAX; l++) begin
+      unfailed[l] = active_r[l] && !(crc_mode && failed[l]);
+      exceeded[l] = (i_att.gate != ABS_W'(ABS_MAX)) && ((offset_r > i_att.gate) || (ABS_W'(pm_r[l]) > gate_margin));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leaf_d1_r) begin
+      o_all_failed    <= (unfailed == '0);
+      o_gate_exceeded <= ((unfailed & ~exceeded) == '0);
+    end
+  end
+
+  // WINNER, FIRST STAGE
+  logic [L_MAX-1:0] win_ok;
+  logic [L_MAX-1:0] win_onehot;
+  logic [L_MAX-1:0] win_select;  // winner, or path 0 when nothing passed
+  logic [L_MAX-1:0] shadow_cand;
+
+  always_comb begin
+    for (int l = 0; l < L_MAX; l++) begin
+      win_ok[l] = active_r[l] && (!crc_mode || (!failed[l] && alive[l] != '0));
+    end
+    win_onehot = win_ok & ~(win_ok - L_MAX'(1));
+    win_select = (win_ok == '0) ? L_MAX'(1) : win_onehot;
+    for (int l = 0; l < L_MAX; l++) begin
+      shadow_cand[l] = (i_att.mode == CORE_PDCCH) && active_r[l] && unmasked_ok[l] && alive[l] == '0 &&
+                       (win_onehot >> (l + 1)) != '0;
+    end
+  end
+
+  logic                win_found_r;
+  logic [  PATH_W-1:0] win_path_r;
+  logic [    PM_W-1:0] win_pm_r;
+  logic [RNTI_MAX-1:0] win_alive_r;
+  logic [K_MAX_DL-1:0] win_decided_r;
+  logic                win_multi_path_r;
+  logic [   L_MAX-1:0] shadow_cand_r;
+
+  always_ff @(posedge clk) begin
+    if (last_d1_r) begin
+      win_found_r      <= (win_ok != '0);
+      win_multi_path_r <= (win_ok & (win_ok - L_MAX'(1))) != '0;
+      shadow_cand_r    <= shadow_cand;
+      win_path_r       <= '0;
+      win_pm_r         <= '0;
+      win_alive_r      <= '0;
+      win_decided_r    <= '0;
+      for (int l = 0; l < L; l++) begin
+        if (win_select[l]) begin
+          win_path_r    <= PATH_W'(l);
+          win_pm_r      <= pm_r[l];
+          win_alive_r   <= alive[l];
+          win_decided_r <= decided[l];
+        end
+      end
+    end
+  end
+
+  // WINNER, SECOND STAGE
+  // The shadow compare skips the masked CRC bits, chain indices A + 8 and above.
+  logic         [  K_MAX_DL-1:0] compare_mask;
+  logic         [ A_MAX_DCI-1:0] payload_mask;
+  logic         [     L_MAX-1:0] shadow_match;
+  logic                          shadowed;
+  logic         [       ABS_W:0] win_abs_sum;
+  logic         [     ABS_W-1:0] win_abs;
+  logic         [RNTI_IDX_W-1:0] win_rnti;
+  core_result_t                  final_nxt;
+
+  always_comb begin
+    for (int k = 0; k < K_MAX_DL; k++) compare_mask[k] = (k < K_LIVE) && (k < int'(i_att.a) + CRC_UNMASKED);
+    for (int i = 0; i < A_MAX_DCI; i++) payload_mask[i] = (i < int'(i_att.a));
+    for (int l = 0; l < L_MAX; l++) shadow_match[l] = ((decided[l] ^ win_decided_r) & compare_mask) == '0;
+    shadowed    = (shadow_cand_r & shadow_match) != '0;
+
+    win_abs_sum = {1'b0, offset_r} + (ABS_W + 1)'(win_pm_r);
+    win_abs     = win_abs_sum[ABS_W] ? '1 : win_abs_sum[ABS_W-1:0];
+
+    win_rnti    = '0;
+    for (int r = RNTI_MAX - 1; r >= 0; r--) begin
+      if (win_alive_r[r]) win_rnti = RNTI_IDX_W'(r);
+    end
+
+    final_nxt            = '0;
+    final_nxt.path       = win_path_r;
+    final_nxt.rnti_idx   = win_rnti;
+    final_nxt.multi      = win_found_r && (win_multi_path_r || (win_alive_r & (win_alive_r - RNTI_MAX'(1))) != '0);
+    final_nxt.shadowed   = win_found_r && shadowed;
+    final_nxt.abs_metric = win_abs;
+    final_nxt.payload    = win_decided_r[A_MAX_DCI-1:0] & payload_mask;
+    if (!win_found_r || shadowed) begin
+      final_nxt.status = ATT_NO_HIT;
+    end else if (win_abs <= i_att.gate) begin
+      final_nxt.status = ATT_HIT;
+    end else begin
+      final_nxt.status = ATT_GATED;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_d2_r) o_final <= final_nxt;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [COUNT_W-1:0] active_count;
+  logic [COUNT_W-1:0] list_size;
+  logic [COUNT_W+LEAF_BITS-1:0] extensions;
+  logic [COUNT_W-1:0] expected_count;
+
+  always_comb begin
+    active_count = '0;
+    for (int l = 0; l < L_MAX; l++) active_count += COUNT_W'(active_r[l]);
+    list_size  = (COUNT_W'(1) << i_att.list_log2) < COUNT_W'(L) ? (COUNT_W'(1) << i_att.list_log2) : COUNT_W'(L);
+    extensions = (COUNT_W + LEAF_BITS)'(active_count) << info_count;
+    if (i_leaf_frozen) expected_count = active_count;
+    else if (extensions < (COUNT_W + LEAF_BITS)'(list_size)) expected_count = COUNT_W'(extensions);
+    else expected_count = list_size;
+  end
+
+  // Invariant: exactly min(L, valid extensions) paths after a leaf
+  assert property (@(posedge clk) disable iff (!rst_n) i_leaf_valid |=> active_count == $past(expected_count))
+  else $error("active count differs from min(L, valid extensions)");
+
+  // Invariant: distinct decided-bit vectors of the active paths
+  for (genvar i = 0; i < L; i++) begin : g_check_distinct
+    for (genvar j = i + 1; j < L; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n) active_r[i] && active_r[j] |-> decided[i] != decided[j])
+      else $error("active paths %0d and %0d share their decided bits", i, j);
+    end
+  end
+
+  // Invariant: every pointer of an active path holds an ancestor's write at that stage
+  // Each write at a stage gets a fresh sequence tag. A path's expected tag is set by its own
+  // write and inherited from the parent, independently of the pointer logic.
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned TAG_W = SEQ_W + PATH_W;
+
+  logic [ROW_STAGES-1:0]                            written_r;
+  logic [ROW_STAGES-1:0][     SEQ_W-1:0]            seq_r;
+  logic [     L_MAX-1:0][ROW_STAGES-1:0][TAG_W-1:0] row_tag_r;
+  logic [     L_MAX-1:0][ROW_STAGES-1:0][TAG_W-1:0] expect_tag_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_init) begin
+      written_r    <= '0;
+      seq_r        <= '0;
+      row_tag_r    <= '0;
+      expect_tag_r <= '0;
+    end else begin
+      logic [L_MAX-1:0][ROW_STAGES-1:0][TAG_W-1:0] expect_tag;
+      expect_tag = expect_tag_r;
+      if (i_leaf_valid) begin
+        for (int r = 0; r < L; r++) expect_tag[r] = expect_tag_r[leaf_parent[r]];
+      end
+      for (int t = STAGE_LEAF; t <= STAGE_TOP; t++) begin
+        if ((i_op_wr && i_op_wr_stage == STAGE_W'(t)) || (i_leaf_valid && i_leaf_store_stage == STAGE_W'(t))) begin
+          written_r[t-STAGE_LEAF] <= 1'b1;
+          seq_r[t-STAGE_LEAF]     <= seq_r[t-STAGE_LEAF] + SEQ_W'(1);
+          for (int r = 0; r < L; r++) begin
+            row_tag_r[r][t-STAGE_LEAF] <= {seq_r[t-STAGE_LEAF] + SEQ_W'(1), PATH_W'(r)};
+            expect_tag[r][t-STAGE_LEAF] = {seq_r[t-STAGE_LEAF] + SEQ_W'(1), PATH_W'(r)};
+          end
+        end
+      end
+      expect_tag_r <= expect_tag;
+    end
+  end
+
+  for (genvar l = 0; l < L; l++) begin : g_check_ptr
+    for (genvar t = STAGE_LEAF; t <= STAGE_TOP; t++) begin : g_stage
+      assert property (@(posedge clk) disable iff (!rst_n)
+        active_r[l] && written_r[t-STAGE_LEAF] |->
+          row_tag_r[ptr_r[l][t-STAGE_LEAF]][t-STAGE_LEAF] == expect_tag_r[l][t-STAGE_LEAF])
+      else $error("pointer of path %0d at stage %0d lost its ancestor's row", l, t);
+    end
+  end
+
+  // Invariant: the active mask is a thermometer from path 0
+  assert property (@(posedge clk) disable iff (!rst_n) (active_r & (active_r + L_MAX'(1))) == '0)
+  else $error("active mask is not a thermometer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_init |-> i_att.log2_n <= LOG_N_W'(LOG_N_MAX) && i_att.k <= K_W'(K_LIVE) && i_att.a <= i_att.k)
+  else $error("attempt exceeds the list manager's code size");
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_init |=> active_r[0])
+  else $error("no active path after init");
+
+  // Invariant: normalized metrics of the active paths have minimum 0
+  logic [L_MAX-1:0] pm_zero;
+
+  always_comb begin
+    for (int l = 0; l < L_MAX; l++) pm_zero[l] = active_r[l] && pm_r[l] == '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_d1_r |-> pm_zero != '0)
+  else $error("normalized metrics do not reach 0");
+
+  // Survivors as the sorter delivers them
+  for (genvar r = 0; r < L_MAX; r++) begin : g_check_surv
+    assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_update && i_surv_valid[r] |-> i_surv_metric[r] >= i_surv_metric[0] && r < L &&
+        active_r[i_surv_parent[r]])
+    else $error("survivor %0d out of order or from an inactive parent", r);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_update |-> !i_op_wr)
+  else $error("tree write in a survivor cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_update && info_count != '0 |-> crc_ready)
+  else $error("information bits before the CRC lookahead is ready");
+`endif
+
+endmodule
