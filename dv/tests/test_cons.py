@@ -1,0 +1,327 @@
+import random
+
+import numpy as np
+import pytest
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from py3gpp.helper import frozen_pos_table, generate_5g_ranking, polar_precode_interleave
+from py3gpp.nrRateMatchPolar import subblock_interleaving
+
+import kal_sim
+
+N_MAX = 1024
+LEAVES_MAX = 128
+K_MAX_DL = 164
+K_W = 8
+CRC_BITS = K_MAX_DL * K_W
+CLASS_BITS = 2 * LEAVES_MAX
+BUILD_CYCLES_MAX = 160
+LEAF_FROZEN, LEAF_MIXED, LEAF_INFO = 0, 1, 2
+
+
+# REFERENCE CONSTRUCTION, 3GPP TS 38.212 CLAUSES 5.3.1 AND 5.4.1.1
+
+
+def ceil_div(num, den):
+    return -((-num) // den)
+
+
+def select_log2_n(k, e, n_max):
+    """Clause 5.3.1.2 with R_min = 1/8."""
+    log_e = (e - 1).bit_length()
+    n1 = log_e - 1 if (8 * e <= 9 * (1 << (log_e - 1)) and 16 * k < 9 * e) else log_e
+    n2 = (8 * k - 1).bit_length()
+    return max(min(n1, n2, n_max), 5)
+
+
+def prefrozen(k, e, n):
+    """Q_F,tmp of clause 5.4.1.1."""
+    j = subblock_interleaving(np.arange(n))
+    frozen = set()
+    if e < n:
+        if 16 * k <= 7 * e:
+            frozen |= {int(j[m]) for m in range(n - e)}
+            if 4 * e >= 3 * n:
+                limit = ceil_div(3 * n - 2 * e, 4)
+            else:
+                limit = ceil_div(9 * n - 4 * e, 16)
+            frozen |= set(range(limit))
+        else:
+            frozen |= {int(j[m]) for m in range(e, n)}
+    return frozen
+
+
+def construct(k, e, n, n_pc, n_pc_wm):
+    """Frozen mask (PC bits frozen) and PC positions; None when the set cannot hold K + n_PC bits."""
+    order = [int(q) for q in frozen_pos_table if q < n]  # least reliable first
+    excluded = prefrozen(k, e, n)
+    usable = [q for q in order if q not in excluded]
+    if len(usable) < k + n_pc:
+        return None
+    chosen = usable[len(usable) - (k + n_pc):]  # least reliable first
+    pc = set()
+    if n_pc:
+        pc |= set(chosen[:n_pc - n_pc_wm])
+        if n_pc_wm:
+            most_reliable = chosen[n_pc:]
+            lowest = min(bin(q).count("1") for q in most_reliable)
+            pc.add([q for q in most_reliable if bin(q).count("1") == lowest][-1])
+    info = set(chosen) - pc
+    frozen = [int(i not in info) for i in range(n)]
+    return frozen, sorted(pc)
+
+
+def leaf_classes(frozen):
+    classes = []
+    for q in range(len(frozen) // 4):
+        bits = frozen[4 * q:4 * q + 4]
+        classes.append(LEAF_FROZEN if all(bits) else LEAF_INFO if not any(bits) else LEAF_MIXED)
+    return classes
+
+
+def crc_order(k, crc_il):
+    return [int(v) for v in polar_precode_interleave(k)] if crc_il else list(range(k))
+
+
+# CASES
+
+
+def pdcch_cases(rng):
+    cases = []
+    for a in [1, 12, 20, 40, 57, 64, 100, 140]:
+        for al in [1, 2, 4, 8, 16]:
+            k = a + 24
+            for e in [108 * al, max(k, 108 * al - rng.randrange(0, 108 * al // 2 + 1))]:
+                if e < k:
+                    continue
+                cases.append(dict(k=k, e=e, log2_n=select_log2_n(k, e, 9), n_pc=0, n_pc_wm=0, crc_il=1))
+    return cases
+
+
+def uci_cases(rng):
+    cases = []
+    for a in [12, 15, 19]:
+        k = a + 6
+        for e in [k + 3, 30, 64, 100, 180, 196, 230, 400, 800, 1500]:
+            if e < k + 3:
+                continue
+            wm = int(e - k + 3 > 192)
+            cases.append(dict(k=k, e=e, log2_n=select_log2_n(k, e, 10), n_pc=3, n_pc_wm=wm, crc_il=0))
+    for a in [20, 64, 200, 500, 900]:
+        k = a + 11
+        for e in [k, k + rng.randrange(1, 300), 2 * k + 5, 1024, 3000, 8000]:
+            cases.append(dict(k=k, e=e, log2_n=select_log2_n(k, e, 10), n_pc=0, n_pc_wm=0, crc_il=0))
+    return cases
+
+
+def random_cases(rng, count):
+    cases = []
+    while len(cases) < count:
+        log2_n = rng.randrange(5, 11)
+        n = 1 << log2_n
+        k = rng.randrange(1, min(n, K_MAX_DL) + 1)
+        e = rng.choice([rng.randrange(k, n + 1), rng.randrange(n, 4 * n), rng.randrange(k, 2 * k + 2)])
+        n_pc = rng.choice([0, 0, 3])
+        wm = rng.choice([0, 1]) if n_pc else 0
+        if construct(k, max(e, 1), n, n_pc, wm) is None:
+            continue
+        cases.append(dict(k=k, e=e, log2_n=log2_n, n_pc=n_pc, n_pc_wm=wm, crc_il=rng.choice([0, 1])))
+    return cases
+
+
+def all_cases():
+    rng = random.Random(0xC0115)
+    cases = pdcch_cases(rng) + uci_cases(rng) + random_cases(rng, 120)
+    # PBCH
+    cases.append(dict(k=56, e=864, log2_n=9, n_pc=0, n_pc_wm=0, crc_il=1))
+    # single information leaf at N=32
+    cases += [dict(k=k, e=32, log2_n=5, n_pc=0, n_pc_wm=0, crc_il=0) for k in range(1, 5)]
+    return [c for c in cases if construct(c["k"], c["e"], 1 << c["log2_n"], c["n_pc"], c["n_pc_wm"]) is not None]
+
+
+def rate_matching(case):
+    n = 1 << case["log2_n"]
+    if case["e"] >= n:
+        return "repeat"
+    return "puncture" if 16 * case["k"] <= 7 * case["e"] else "shorten"
+
+
+# BENCH
+
+
+def split_tables(value):
+    crc = value & ((1 << CRC_BITS) - 1)
+    value >>= CRC_BITS
+    classes = value & ((1 << CLASS_BITS) - 1)
+    value >>= CLASS_BITS
+    pc = value & ((1 << N_MAX) - 1)
+    frozen = value >> N_MAX
+    return {
+        "frozen": [(frozen >> i) & 1 for i in range(N_MAX)],
+        "pc": [(pc >> i) & 1 for i in range(N_MAX)],
+        "class": [(classes >> (2 * q)) & 3 for q in range(LEAVES_MAX)],
+        "crc": [(crc >> (K_W * j)) & 0xFF for j in range(K_MAX_DL)],
+    }
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.i_build.value = 0
+    dut.i_swap.value = 0
+    dut.i_k.value = 0
+    dut.i_e.value = 0
+    dut.i_log2_n.value = 5
+    dut.i_n_pc.value = 0
+    dut.i_n_pc_wm.value = 0
+    dut.i_crc_il.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+async def build(dut, case):
+    """Pulse i_build, wait for o_built and return the cycles it took."""
+    await FallingEdge(dut.clk)
+    assert int(dut.o_busy.value) == 0
+    dut.i_build.value = 1
+    dut.i_k.value = case["k"]
+    dut.i_e.value = case["e"]
+    dut.i_log2_n.value = case["log2_n"]
+    dut.i_n_pc.value = case["n_pc"]
+    dut.i_n_pc_wm.value = case["n_pc_wm"]
+    dut.i_crc_il.value = case["crc_il"]
+    await FallingEdge(dut.clk)
+    dut.i_build.value = 0
+    cycles = 1
+    while int(dut.o_built.value) == 0:
+        assert int(dut.o_busy.value) == 1, "build stopped without o_built"
+        await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles <= 2 * BUILD_CYCLES_MAX, "build hangs"
+    return cycles
+
+
+async def swap(dut):
+    await FallingEdge(dut.clk)
+    dut.i_swap.value = 1
+    await FallingEdge(dut.clk)
+    dut.i_swap.value = 0
+    assert int(dut.o_built.value) == 0
+
+
+def check_tables(tables, case):
+    k, e, log2_n = case["k"], case["e"], case["log2_n"]
+    n = 1 << log2_n
+    frozen, pc = construct(k, e, n, case["n_pc"], case["n_pc_wm"])
+    label = f"K={k} E={e} N={n} nPC={case['n_pc']} wm={case['n_pc_wm']} IL={case['crc_il']}"
+    assert tables["frozen"][:n] == frozen, f"{label}: frozen mask"
+    assert [i for i in range(n) if tables["pc"][i]] == pc, f"{label}: PC positions"
+    if n <= 4 * LEAVES_MAX:
+        assert tables["class"][:n // 4] == leaf_classes(frozen), f"{label}: leaf classes"
+    if k <= K_MAX_DL:
+        assert tables["crc"][:k] == crc_order(k, case["crc_il"]), f"{label}: CRC-chain index"
+
+
+@cocotb.test()
+async def construction_matches_reference(dut):
+    """Frozen mask, PC positions, leaf classes and CRC order against the reference built on py3gpp tables."""
+    await start(dut)
+    cases = all_cases()
+    kinds = {}
+    worst = 0
+    for case in cases:
+        cycles = await build(dut, case)
+        worst = max(worst, cycles) if case["log2_n"] == 10 else worst
+        await swap(dut)
+        check_tables(split_tables(int(dut.o_tables.value)), case)
+        kind = rate_matching(case) + ("/pc" if case["n_pc"] else "")
+        kinds[kind] = kinds.get(kind, 0) + 1
+    dut._log.info(f"{len(cases)} constructions {kinds}, longest build at N=1024 {worst} cycles")
+    for kind in ["repeat", "puncture", "shorten", "repeat/pc", "puncture/pc", "shorten/pc"]:
+        assert kinds.get(kind, 0) > 0, f"no {kind} case"
+    assert 0 < worst <= BUILD_CYCLES_MAX
+
+
+@cocotb.test()
+async def repetition_matches_py3gpp_ranking(dut):
+    """Without pre-freezing, the information set equals py3gpp generate_5g_ranking."""
+    await start(dut)
+    rng = random.Random(0x5EED)
+    for _ in range(24):
+        log2_n = rng.randrange(5, 11)
+        n = 1 << log2_n
+        k = rng.randrange(1, min(n, K_MAX_DL) + 1)
+        await build(dut, dict(k=k, e=n + rng.randrange(0, 3 * n), log2_n=log2_n, n_pc=0, n_pc_wm=0, crc_il=0))
+        await swap(dut)
+        tables = split_tables(int(dut.o_tables.value))
+        _, info = generate_5g_ranking(k, n)
+        assert [i for i in range(n) if not tables["frozen"][i]] == [int(i) for i in info], f"K={k} N={n}"
+
+
+@cocotb.test()
+async def double_buffer_holds_current(dut):
+    """A build fills the spare half while the current half reads unchanged, and a swap exchanges them."""
+    await start(dut)
+    first = dict(k=64, e=864, log2_n=9, n_pc=0, n_pc_wm=0, crc_il=1)
+    second = dict(k=40, e=100, log2_n=7, n_pc=0, n_pc_wm=0, crc_il=1)
+    await build(dut, first)
+    await swap(dut)
+    current = int(dut.o_tables.value)
+
+    await FallingEdge(dut.clk)
+    dut.i_build.value = 1
+    for name in ["k", "e", "log2_n", "n_pc", "n_pc_wm", "crc_il"]:
+        getattr(dut, f"i_{name}").value = second[name]
+    await FallingEdge(dut.clk)
+    dut.i_build.value = 0
+    while int(dut.o_built.value) == 0:
+        assert int(dut.o_tables.value) == current, "current tables changed during a build"
+        await FallingEdge(dut.clk)
+    assert int(dut.o_tables.value) == current
+    check_tables(split_tables(current), first)
+    await swap(dut)
+    check_tables(split_tables(int(dut.o_tables.value)), second)
+    await swap(dut)
+    assert int(dut.o_tables.value) == current
+
+
+@cocotb.test()
+async def swap_and_build_in_one_cycle(dut):
+    """A swap together with a build makes the built half current and builds into the other."""
+    await start(dut)
+    first = dict(k=30, e=60, log2_n=6, n_pc=0, n_pc_wm=0, crc_il=0)
+    second = dict(k=100, e=300, log2_n=9, n_pc=0, n_pc_wm=0, crc_il=1)
+    await build(dut, first)
+    await FallingEdge(dut.clk)
+    dut.i_swap.value = 1
+    dut.i_build.value = 1
+    for name in ["k", "e", "log2_n", "n_pc", "n_pc_wm", "crc_il"]:
+        getattr(dut, f"i_{name}").value = second[name]
+    await FallingEdge(dut.clk)
+    dut.i_swap.value = 0
+    dut.i_build.value = 0
+    while int(dut.o_built.value) == 0:
+        await FallingEdge(dut.clk)
+    check_tables(split_tables(int(dut.o_tables.value)), first)
+    await swap(dut)
+    check_tables(split_tables(int(dut.o_tables.value)), second)
+
+
+# RUNNER
+
+
+def test_cons():
+    kal_sim.run("kal_cons", "kal_cons", "test_cons", filelists=("kal_cons",))
+
+
+@pytest.mark.parametrize("k,e,log2_n", [(64, 864, 9), (164, 200, 8), (25, 30, 5)])
+def test_reference_is_consistent(k, e, log2_n):
+    """The reference keeps K + n_PC unfrozen positions and freezes every Q_F,tmp position."""
+    n = 1 << log2_n
+    frozen, _ = construct(k, e, n, 0, 0)
+    assert n - sum(frozen) == k
+    assert all(frozen[q] for q in prefrozen(k, e, n))

@@ -1,0 +1,448 @@
+// Polar code construction tables, built into the spare half of a double buffer.
+module kal_cons
+  import kal_pkg::*;
+  import kal_tables_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       i_build,
+    input  logic         [    N_W-1:0] i_k,        // information bits with CRC, without PC bits
+    input  logic         [    E_W-1:0] i_e,
+    input  logic         [LOG_N_W-1:0] i_log2_n,
+    input  logic         [        1:0] i_n_pc,     // 0 or 3
+    input  logic                       i_n_pc_wm,  // 0 or 1
+    input  logic                       i_crc_il,   // CRC interleaving, K up to 164
+    output logic                       o_busy,
+    output logic                       o_built,
+    input  logic                       i_swap,
+    output cons_tables_t               o_tables
+);
+
+  localparam int unsigned LANES_Q = 8;  // reliability entries per cycle
+  localparam int unsigned Q_W = RELIABILITY_W;
+  localparam int unsigned STEP_W = $clog2(RELIABILITY_LEN / LANES_Q);
+  localparam int unsigned CRC_STEPS = (CRC_IL_LEN + LANES_Q - 1) / LANES_Q;
+  localparam int unsigned CRC_STEP_W = $clog2(CRC_STEPS);
+  localparam int unsigned TABLE_W = $bits(cons_tables_t);
+  localparam int unsigned WEIGHT_W = $clog2(Q_W + 1);
+  localparam int unsigned BLOCK_W = SUBBLOCK_W;
+
+  // Inverse of the sub-block permutation
+  function automatic logic [SUBBLOCK_LEN-1:0][BLOCK_W-1:0] subblock_inverse();
+    logic [SUBBLOCK_LEN-1:0][BLOCK_W-1:0] inverse;
+    inverse = '0;
+    for (int i = 0; i < SUBBLOCK_LEN; i++) inverse[SUBBLOCK_P[i]] = BLOCK_W'(i);
+    return inverse;
+  endfunction
+
+  localparam logic [SUBBLOCK_LEN-1:0][BLOCK_W-1:0] SUBBLOCK_P_INV = subblock_inverse();
+
+  // Interleaver pattern padded to a power of two with entries the walk never keeps
+  function automatic logic [(1<<CRC_IL_W)-1:0][CRC_IL_W-1:0] crc_il_padded();
+    logic [(1<<CRC_IL_W)-1:0][CRC_IL_W-1:0] padded;
+    padded = '0;
+    for (int i = 0; i < CRC_IL_LEN; i++) padded[i] = CRC_IL_PI_MAX[i];
+    return padded;
+  endfunction
+
+  localparam logic [(1<<CRC_IL_W)-1:0][CRC_IL_W-1:0] CRC_IL_TABLE = crc_il_padded();
+
+  function automatic logic [WEIGHT_W-1:0] ones(input logic [Q_W-1:0] value);
+    logic [WEIGHT_W-1:0] count;
+    count = '0;
+    for (int b = 0; b < Q_W; b++) count = count + WEIGHT_W'(value[b]);
+    return count;
+  endfunction
+
+  // Identity CRC-chain order, used without interleaving
+  function automatic logic [K_MAX_DL-1:0][K_W-1:0] crc_identity();
+    logic [K_MAX_DL-1:0][K_W-1:0] order;
+    for (int j = 0; j < K_MAX_DL; j++) order[j] = K_W'(j);
+    return order;
+  endfunction
+
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_SETUP  = 3'd1,
+    ST_WALK   = 3'd2,
+    ST_DRAIN  = 3'd3,
+    ST_DRAIN2 = 3'd5,
+    ST_FINISH = 3'd4
+  } state_e;
+
+  // PARAMETERS OF THE BUILD
+  state_e                 state_r;
+  logic     [    N_W-1:0] k_r;
+  logic     [    E_W-1:0] e_r;
+  logic     [LOG_N_W-1:0] log2_n_r;
+  logic     [        1:0] n_pc_r;
+  logic                   pc_wm_r;
+  logic                   crc_il_r;
+  logic     [    N_W-1:0] n_r;
+  logic     [    N_W-1:0] target_r;  // K + n_PC
+  logic     [    N_W-1:0] pc_first_r;  // first rank of a least-reliable PC bit
+  logic     [    E_W-1:0] lo_bound_r;  // de-interleaved index below it is frozen
+  logic     [    E_W-1:0] hi_bound_r;  // de-interleaved index at or above it is frozen
+  logic     [    E_W-1:0] low_range_r;  // index below it is frozen
+  logic     [        2:0] block_shift_r;
+  logic                   cur_sel_r;
+  logic                   built_r;
+
+  // Rate matching class and pre-freeze bounds of 38.212 clause 5.4.1.1
+  rm_mode_e               rm_mode;
+  logic     [    E_W+1:0] n_wide;
+  logic     [    E_W+1:0] e_wide;
+  logic     [    E_W-1:0] low_range;
+
+  assign n_wide  = (E_W + 2)'(1) << log2_n_r;
+  assign e_wide  = (E_W + 2)'(e_r);
+
+  assign rm_mode = (e_wide >= n_wide) ? RM_REPEAT : (((E_W + 2)'(k_r) << 4) <= e_wide * 7) ? RM_PUNCTURE : RM_SHORTEN;
+
+  // The range ends below 9N/16, so the cast drops only zeros.
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    logic [E_W+1:0] range_end;
+    // verilator lint_on UNUSEDSIGNAL
+    if ((e_wide << 2) >= n_wide * 3) range_end = (n_wide * 3 - (e_wide << 1) + 3) >> 2;
+    else range_end = (n_wide * 9 - (e_wide << 2) + 15) >> 4;
+    low_range = E_W'(range_end);
+  end
+
+  // RELIABILITY WALK, STAGE A
+  logic [ STEP_W-1:0]          step_r;
+  logic                        walk_issue;
+  logic                        walk_last;
+  logic [LANES_Q-1:0][Q_W-1:0] lane_q;
+  logic [LANES_Q-1:0]          lane_valid;
+
+  assign walk_issue = (state_r == ST_WALK);
+  assign walk_last  = (step_r == '1);
+
+  always_comb begin
+    for (int m = 0; m < LANES_Q; m++) begin
+      logic [    Q_W-1:0] q;
+      logic [BLOCK_W-1:0] block;
+      logic [    Q_W-1:0] offset_mask;
+      logic [    Q_W-1:0] deinterleaved;
+      q = RELIABILITY_Q[Q_W'(RELIABILITY_LEN-1-LANES_Q*step_r-m)];
+      block = BLOCK_W'(q >> block_shift_r);
+      offset_mask = ~(Q_W'('1) << block_shift_r);
+      deinterleaved = (Q_W'(SUBBLOCK_P_INV[block]) << block_shift_r) | (q & offset_mask);
+      lane_q[m] = q;
+      lane_valid[m] = ({1'b0, q} < n_r) && (E_W'(deinterleaved) >= lo_bound_r) &&
+          (E_W'(deinterleaved) < hi_bound_r) && (E_W'(q) >= low_range_r);
+    end
+  end
+
+  // RELIABILITY WALK, STAGE B
+  logic                        lane_step_r;
+  logic [LANES_Q-1:0][Q_W-1:0] lane_q_r;
+  logic [LANES_Q-1:0]          lane_valid_r;
+  logic [    N_W-1:0]          count_r;
+  logic                        walk_full;
+  logic [LANES_Q-1:0][N_W-1:0] rank;
+  logic [LANES_Q-1:0]          lane_info;
+  logic [LANES_Q-1:0]          lane_pc;
+  logic [LANES_Q-1:0]          lane_candidate;
+  logic [    N_W-1:0]          count_nxt;
+
+  assign walk_full = (count_r >= target_r);
+
+  always_comb begin
+    logic [N_W-1:0] running;
+    running = count_r;
+    for (int m = 0; m < LANES_Q; m++) begin
+      rank[m] = running;
+      running = running + N_W'(lane_valid_r[m]);
+    end
+    count_nxt = running;
+  end
+
+  always_comb begin
+    for (int m = 0; m < LANES_Q; m++) begin
+      logic chosen;
+      chosen = lane_step_r && lane_valid_r[m] && (rank[m] < target_r);
+      lane_pc[m] = chosen && (rank[m] >= pc_first_r);
+      lane_info[m] = chosen && !lane_pc[m];
+      lane_candidate[m] = chosen && pc_wm_r && (rank[m] < k_r);
+    end
+  end
+
+  // Minimum row weight among the most reliable K, the first found on a tie, one stage after the ranks
+  logic [ LANES_Q-1:0]          candidate_r;
+  logic [ LANES_Q-1:0][Q_W-1:0] candidate_q_r;
+  logic [WEIGHT_W-1:0]          best_weight_r;
+  logic [     Q_W-1:0]          best_q_r;
+  logic                         best_found_r;
+  logic                         lane_best_found;
+  logic [WEIGHT_W-1:0]          lane_best_weight;
+  logic [     Q_W-1:0]          lane_best_q;
+
+  always_comb begin
+    logic [LANES_Q-1:0]               found;
+    logic [LANES_Q-1:0][WEIGHT_W-1:0] weight;
+    logic [LANES_Q-1:0][     Q_W-1:0] index;
+    for (int m = 0; m < LANES_Q; m++) begin
+      found[m]  = candidate_r[m];
+      weight[m] = ones(candidate_q_r[m]);
+      index[m]  = candidate_q_r[m];
+    end
+    for (int span = 1; span < LANES_Q; span = span * 2) begin
+      for (int m = 0; m < LANES_Q; m = m + 2 * span) begin
+        if (found[m+span] && (!found[m] || weight[m+span] < weight[m])) begin
+          found[m]  = 1'b1;
+          weight[m] = weight[m+span];
+          index[m]  = index[m+span];
+        end
+      end
+    end
+    lane_best_found  = found[0];
+    lane_best_weight = weight[0];
+    lane_best_q      = index[0];
+  end
+
+  // CRC INTERLEAVER COMPACTION
+  logic [CRC_STEP_W-1:0]          crc_step_r;
+  logic                           crc_issue;
+  logic                           crc_last;
+  logic [   LANES_Q-1:0][K_W-1:0] crc_value;
+  logic [   LANES_Q-1:0]          crc_keep;
+  logic [         K_W:0]          crc_drop;  // 164 - K
+
+  assign crc_issue = (state_r == ST_WALK) && crc_il_r && (crc_step_r <= CRC_STEP_W'(CRC_STEPS - 1));
+  assign crc_last  = (crc_step_r >= CRC_STEP_W'(CRC_STEPS - 1));
+  assign crc_drop  = (K_W + 1)'(CRC_IL_LEN) - (K_W + 1)'(k_r);
+
+  always_comb begin
+    for (int m = 0; m < LANES_Q; m++) begin
+      logic [CRC_IL_W-1:0] index;
+      logic [CRC_IL_W-1:0] entry;
+      index = CRC_IL_W'(LANES_Q * crc_step_r + m);
+      entry = CRC_IL_TABLE[index];
+      crc_keep[m] = crc_issue && (index < CRC_IL_W'(CRC_IL_LEN)) && ({1'b0, entry} >= crc_drop);
+      crc_value[m] = K_W'({1'b0, entry} - crc_drop);
+    end
+  end
+
+  logic [LANES_Q-1:0]          crc_keep_r;
+  logic [LANES_Q-1:0][K_W-1:0] crc_value_r;
+  logic [    K_W-1:0]          crc_count_r;
+  logic [LANES_Q-1:0][K_W-1:0] crc_pos;
+
+  always_comb begin
+    logic [K_W-1:0] running;
+    running = crc_count_r;
+    for (int m = 0; m < LANES_Q; m++) begin
+      crc_pos[m] = running;
+      running = running + K_W'(crc_keep_r[m]);
+    end
+  end
+
+  // TABLE BUFFER
+  logic         [1:0]              table_wr_en;
+  logic         [1:0][TABLE_W-1:0] table_wr_data;
+  logic         [1:0][TABLE_W-1:0] table_words;
+  logic         [0:0][TABLE_W-1:0] table_rd_data;
+  cons_tables_t                    spare;
+  cons_tables_t                    spare_nxt;
+  logic                            spare_sel;
+
+  assign spare_sel = !cur_sel_r;
+  assign spare = cons_tables_t'(table_words[spare_sel]);
+
+  logic [  N_MAX_UL-1:0]          info_clear;
+  logic [  N_MAX_UL-1:0]          pc_set;
+  logic [  N_MAX_UL-1:0]          fixed_frozen;
+  logic [  N_MAX_UL-1:0]          fixed_pc;
+  logic [LEAVES_MAX-1:0][    1:0] fixed_class;
+  logic [  K_MAX_DL-1:0][K_W-1:0] walk_crc_idx;
+
+  always_comb begin
+    info_clear = '0;
+    pc_set = '0;
+    for (int m = 0; m < LANES_Q; m++) begin
+      info_clear = info_clear | (N_MAX_UL'(lane_info[m]) << lane_q_r[m]);
+      pc_set = pc_set | (N_MAX_UL'(lane_pc[m]) << lane_q_r[m]);
+    end
+  end
+
+  always_comb begin
+    walk_crc_idx = spare.crc_idx;
+    for (int j = 0; j < K_MAX_DL; j++) begin
+      for (int m = 0; m < LANES_Q; m++) begin
+        if (crc_keep_r[m] && crc_pos[m] == K_W'(j)) walk_crc_idx[j] = crc_value_r[m];
+      end
+    end
+  end
+
+  // The row-weight PC bit was taken as information during the walk.
+  always_comb begin
+    fixed_frozen = spare.frozen;
+    fixed_pc = spare.pc;
+    if (best_found_r) begin
+      fixed_frozen[best_q_r] = 1'b1;
+      fixed_pc[best_q_r] = 1'b1;
+    end
+    for (int q = 0; q < LEAVES_MAX; q++) begin
+      fixed_class[q] = LEAF_MIXED;
+      if (fixed_frozen[LEAF_BITS*q+:LEAF_BITS] == '1) fixed_class[q] = LEAF_FROZEN;
+      if (fixed_frozen[LEAF_BITS*q+:LEAF_BITS] == '0) fixed_class[q] = LEAF_INFO;
+    end
+  end
+
+  always_comb begin
+    spare_nxt = spare;
+    spare_nxt.frozen = spare.frozen & ~info_clear;
+    spare_nxt.pc = spare.pc | pc_set;
+    spare_nxt.crc_idx = walk_crc_idx;
+    if (state_r == ST_SETUP) begin
+      spare_nxt.frozen = '1;
+      spare_nxt.pc = '0;
+      spare_nxt.leaf_class = '0;
+      spare_nxt.crc_idx = crc_identity();
+    end
+    if (state_r == ST_FINISH) begin
+      spare_nxt.frozen = fixed_frozen;
+      spare_nxt.pc = fixed_pc;
+      spare_nxt.leaf_class = fixed_class;
+    end
+  end
+
+  always_comb begin
+    table_wr_en = '0;
+    table_wr_en[spare_sel] = (state_r != ST_IDLE);
+    table_wr_data = '0;
+    table_wr_data[spare_sel] = TABLE_W'(spare_nxt);
+  end
+
+  kal_regarray #(
+      .WIDTH     (TABLE_W),
+      .DEPTH     (2),
+      .READ_PORTS(1)
+  ) u_tables (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_wr_en  (table_wr_en),
+      .i_wr_data(table_wr_data),
+      .i_rd_addr(cur_sel_r),
+      .o_rd_data(table_rd_data),
+      .o_words  (table_words)
+  );
+
+  assign o_tables = cons_tables_t'(table_rd_data[0]);
+
+  // CONTROL
+  state_e           state_nxt;
+  logic             accept;
+  logic             setup;
+  logic             walk_done;
+  logic             better;
+  logic   [K_W-1:0] crc_kept;
+
+  assign accept    = (state_r == ST_IDLE) && i_build;
+  assign setup     = (state_r == ST_SETUP);
+  assign walk_done = walk_issue && (walk_last || walk_full) && (crc_last || !crc_il_r);
+  assign better    = lane_best_found && (!best_found_r || lane_best_weight < best_weight_r);
+  assign crc_kept  = K_W'($countones(crc_keep_r));
+
+  always_comb begin
+    state_nxt = state_r;
+    if (accept) state_nxt = ST_SETUP;
+    if (setup) state_nxt = ST_WALK;
+    if (walk_done) state_nxt = ST_DRAIN;
+    if (state_r == ST_DRAIN) state_nxt = ST_DRAIN2;
+    if (state_r == ST_DRAIN2) state_nxt = ST_FINISH;
+    if (state_r == ST_FINISH) state_nxt = ST_IDLE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r <= ST_IDLE;
+      k_r <= '0;
+      e_r <= '0;
+      log2_n_r <= LOG_N_W'(LOG_N_MIN);
+      n_pc_r <= '0;
+      pc_wm_r <= 1'b0;
+      crc_il_r <= 1'b0;
+      n_r <= '0;
+      target_r <= '0;
+      pc_first_r <= '0;
+      lo_bound_r <= '0;
+      hi_bound_r <= '0;
+      low_range_r <= '0;
+      block_shift_r <= '0;
+      cur_sel_r <= 1'b0;
+      built_r <= 1'b0;
+      step_r <= '0;
+      lane_step_r <= 1'b0;
+      lane_q_r <= '0;
+      lane_valid_r <= '0;
+      count_r <= '0;
+      best_weight_r <= '0;
+      candidate_r <= '0;
+      candidate_q_r <= '0;
+      best_q_r <= '0;
+      best_found_r <= 1'b0;
+      crc_step_r <= '0;
+      crc_keep_r <= '0;
+      crc_value_r <= '0;
+      crc_count_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+
+      // parameters
+      k_r <= accept ? i_k : k_r;
+      e_r <= accept ? i_e : e_r;
+      log2_n_r <= accept ? i_log2_n : log2_n_r;
+      n_pc_r <= accept ? i_n_pc : n_pc_r;
+      pc_wm_r <= accept ? i_n_pc_wm && (i_n_pc != '0) : pc_wm_r;
+      crc_il_r <= accept ? i_crc_il : crc_il_r;
+      n_r <= setup ? N_W'(n_wide) : n_r;
+      target_r <= setup ? k_r + N_W'(n_pc_r) : target_r;
+      pc_first_r <= setup ? k_r + N_W'(pc_wm_r) : pc_first_r;
+      block_shift_r <= setup ? 3'(log2_n_r - LOG_N_W'(LOG_N_MIN)) : block_shift_r;
+      lo_bound_r <= !setup ? lo_bound_r : (rm_mode == RM_PUNCTURE) ? E_W'(n_wide - e_wide) : '0;
+      hi_bound_r <= !setup ? hi_bound_r : (rm_mode == RM_SHORTEN) ? e_r : E_W'(n_wide);
+      low_range_r <= !setup ? low_range_r : (rm_mode == RM_PUNCTURE) ? low_range : '0;
+
+      // double buffer
+      cur_sel_r <= i_swap ? !cur_sel_r : cur_sel_r;
+      built_r <= (state_r == ST_FINISH) || (built_r && !i_swap && !accept);
+
+      // reliability walk
+      step_r <= setup ? '0 : walk_issue ? step_r + STEP_W'(1) : step_r;
+      lane_step_r <= walk_issue && !walk_full;
+      lane_q_r <= lane_q;
+      lane_valid_r <= lane_valid;
+      count_r <= setup ? '0 : lane_step_r ? count_nxt : count_r;
+      candidate_r <= lane_candidate;
+      candidate_q_r <= lane_q_r;
+      best_found_r <= !setup && (best_found_r || better);
+      best_weight_r <= better ? lane_best_weight : best_weight_r;
+      best_q_r <= better ? lane_best_q : best_q_r;
+
+      // CRC interleaver
+      crc_step_r <= setup ? '0 : !walk_issue ? crc_step_r :
+          (crc_issue && !crc_last) ? crc_step_r + CRC_STEP_W'(1) : CRC_STEP_W'(CRC_STEPS);
+      crc_keep_r <= crc_keep;
+      crc_value_r <= crc_value;
+      crc_count_r <= setup ? '0 : crc_count_r + crc_kept;
+    end
+  end
+
+  assign o_busy  = (state_r != ST_IDLE);
+  assign o_built = built_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) i_build |-> !o_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> !o_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_build |-> i_log2_n >= LOG_N_W'(LOG_N_MIN) && i_log2_n <= LOG_N_W'(LOG_N_MAX_UL));
+  assert property (@(posedge clk) disable iff (!rst_n) i_build && i_crc_il |-> i_k <= N_W'(K_MAX_DL));
+  assert property (@(posedge clk) disable iff (!rst_n) i_build |-> i_n_pc == 2'd0 || i_n_pc == 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) state_r == ST_FINISH |-> count_r >= target_r);
+`endif
+
+endmodule

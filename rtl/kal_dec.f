@@ -1,0 +1,2 @@
+rtl/kal_pkg.sv
+rtl/kal_dec.sv
