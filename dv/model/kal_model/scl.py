@@ -28,6 +28,8 @@ class Attempt:
     gate: object = ABS_MAX  # scalar or one per frame
     gate_stop: bool = True
     gate_stop_last_leaf: bool = False
+    shadow: bool = True
+    shadow_margin: object = 0  # PM_w - PM_q needed to shadow, scalar or one per frame
 
 
 @dataclass
@@ -41,6 +43,7 @@ class Outcome:
     abs_metric: np.ndarray
     payload: np.ndarray
     trace: list = field(default_factory=list)
+    shadow_gap: object = None  # largest PM_w - PM_q over matching shadow paths, -1 when none
 
     def frame(self, b):
         return {"status": int(self.status[b]), "leaves": int(self.leaves[b]), "path": int(self.path[b]),
@@ -284,15 +287,21 @@ class _Decoder:
         payload = natural[:, :code.a]
 
         shadowed = np.zeros(b, dtype=bool)
+        shadow_gap = np.full(b, -1, dtype=np.int64)
         if self.crc:
             compare = code.crc_idx < code.a + 8
+            win_pm = self.pm[rows, winner]
             for q in range(l):
                 candidate = (q < winner) & self.active[:, q] & self.unmasked_ok[:, q] & (self.alive[:, q] == 0)
                 if candidate.any():
                     other = self.decided_bits(np.full(b, q))
-                    same = (other[:, compare] == info[:, compare]).all(axis=1)
-                    shadowed |= candidate & same
-        shadowed &= running & has_winner
+                    same = candidate & (other[:, compare] == info[:, compare]).all(axis=1)
+                    margin = win_pm - self.pm[:, q]
+                    shadow_gap = np.where(same, np.maximum(shadow_gap, margin), shadow_gap)
+                    need = np.asarray(self.att.shadow_margin)
+                    shadowed |= same & ((need <= 0) | (margin >= need))
+        shadowed &= running & has_winner & self.att.shadow
+        shadow_gap = np.where(running & has_winner, shadow_gap, -1)
 
         multi = ((unfailed.sum(axis=1) > 1) | (popcount8(win_mask) > 1)) & has_winner
         status = self.status.copy()
@@ -312,7 +321,8 @@ class _Decoder:
         abs_metric = np.where(stopped, self.stop_abs, abs_metric)
         multi = np.where(stopped, self.stop_multi, multi)
         return Outcome(status=status, leaves=self.leaves_done, path=path, rnti_idx=rnti_idx, multi=multi,
-                       shadowed=shadowed, abs_metric=abs_metric, payload=payload, trace=self.trace)
+                       shadowed=shadowed, abs_metric=abs_metric, payload=payload, trace=self.trace,
+                       shadow_gap=shadow_gap)
 
 
 def decode(chan, code, att, trace=False):
