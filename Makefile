@@ -95,3 +95,4 @@ false-detection:
 	$(PYTHON) dv/stats.py false-detection
 
 include syn/unit.mk
+include dv/mutants/mutants.mk

@@ -1,0 +1,270 @@
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+TABLE = REPO / "dv" / "mutants" / "mutants.csv"
+WAIVERS = REPO / "dv" / "mutants" / "waived.csv"
+WORK = REPO / "build" / "mutants"
+RESULTS = WORK / "results.csv"
+COPIED = ("rtl", "dv", "include", "doc")
+MAX_JOBS = 4
+MAX_WAIVERS = 2
+
+KILLED = "killed"
+SURVIVED = "survived"
+BUILD_ERROR = "build error"
+TIME_OUT = "time-out"
+LINE_GONE = "line gone"
+ERROR = "error"
+BASELINE_FAILS = "test fails unmutated"
+
+
+# TABLE AND WAIVERS
+
+
+def read_table():
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def read_waivers():
+    if not WAIVERS.exists():
+        return {}
+    with open(WAIVERS, newline="") as handle:
+        waivers = {row["id"]: row["reason"].strip() for row in csv.DictReader(handle)}
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    for key, reason in waivers.items():
+        if not reason:
+            sys.exit(f"mutants: waiver of row {key} has no reason")
+    return waivers
+
+
+def select(rows, ids, units):
+    chosen = rows
+    if ids:
+        wanted = set()
+        for part in ids.split(","):
+            first, _, last = part.partition("-")
+            wanted.update(str(i) for i in range(int(first), int(last or first) + 1))
+        chosen = [row for row in chosen if row["id"] in wanted]
+    if units:
+        wanted_units = set(units.split(","))
+        chosen = [row for row in chosen if row["unit"] in wanted_units]
+    return chosen
+
+
+# COPY AND APPLY
+
+
+def make_copy(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", ".pytest_cache", "*.pyc")
+    for name in COPIED:
+        if (REPO / name).exists():
+            shutil.copytree(REPO / name, target / name, ignore=ignore)
+
+
+def apply(row, root):
+    """Replace the one line whose stripped text is the row's old text; False when it is not there exactly once."""
+    path = root / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(hits) != 1:
+        return False
+    line = lines[hits[0]]
+    indent = line[:len(line) - len(line.lstrip())]
+    ending = "\n" if line.endswith("\n") else ""
+    lines[hits[0]] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True
+
+
+def prune(root):
+    """Drop the simulator builds of a finished run and keep its logs."""
+    sim = root / "build" / "sim"
+    if not sim.exists():
+        return
+    for path in sorted(sim.rglob("*"), reverse=True):
+        if path.is_file() and path.suffix not in (".log", ".xml"):
+            path.unlink()
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
+
+
+# RUN ONE TEST ON A COPY
+
+
+def run_test(root, test, timeout):
+    """Run one pytest node inside the copy at root. Returns (return code or None on time-out, seconds)."""
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join([str(root / "dv" / "tests"), str(root / "dv" / "model")])
+    env["PYTHONDONTWRITEBYTECODE"] = "1"
+    env.pop("PYTEST_ADDOPTS", None)
+    env.pop("KAL_COVERAGE", None)
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-p", "no:xdist", test]
+    start = time.monotonic()
+    with open(root / "pytest.log", "w") as log:
+        process = subprocess.Popen(command, cwd=root, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def built_models(root):
+    """(built, failed) simulator models under the copy."""
+    sim = root / "build" / "sim"
+    if not sim.exists():
+        return [], []
+    models = [path for path in sim.iterdir() if path.is_dir()]
+    built = [path for path in models if (path / "kal_sim.stamp").exists()]
+    return built, [path for path in models if path not in built]
+
+
+def classify(row, root, code):
+    if code is None:
+        return TIME_OUT
+    built, failed = built_models(root)
+    if failed:
+        logs = (root / "pytest.log").read_text(errors="replace")
+        for model in failed:
+            build_log = model / "build.log"
+            if build_log.exists():
+                logs += build_log.read_text(errors="replace")
+        mutated = re.escape(Path(row["file"]).name)
+        return BUILD_ERROR if re.search(rf"%(Error|Warning)[^\n]*{mutated}", logs) else ERROR
+    if not built:
+        return ERROR
+    if code == 0:
+        return SURVIVED
+    if code == 1:
+        return KILLED
+    return ERROR
+
+
+def run_row(row, timeout, keep):
+    root = WORK / row["id"]
+    make_copy(root)
+    if not apply(row, root):
+        return LINE_GONE, 0.0
+    code, seconds = run_test(root, row["test"], timeout)
+    status = classify(row, root, code)
+    if not keep:
+        prune(root)
+    return status, seconds
+
+
+def run_baseline(test, timeout, keep):
+    root = WORK / "baseline" / re.sub(r"[^A-Za-z0-9_.-]", "_", test)
+    make_copy(root)
+    code, seconds = run_test(root, test, timeout)
+    built, failed = built_models(root)
+    if not keep:
+        prune(root)
+    return code == 0 and built and not failed, seconds
+
+
+# RESULTS
+
+
+def write_results(rows, statuses):
+    previous = {}
+    if RESULTS.exists():
+        with open(RESULTS, newline="") as handle:
+            previous = {row["id"]: row["status"] for row in csv.DictReader(handle)}
+    columns = list(rows[0].keys())
+    RESULTS.parent.mkdir(parents=True, exist_ok=True)
+    with open(RESULTS, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=columns, lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(dict(row, status=statuses.get(row["id"], previous.get(row["id"], ""))))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ids", help="rows to run, such as 1,4,7-9")
+    parser.add_argument("--units", help="units to run, such as sort,leaf")
+    parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    parser.add_argument("--timeout", type=float, default=3600.0, help="wall-clock seconds per test run")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the unmutated run of each test")
+    parser.add_argument("--keep", action="store_true", help="keep the simulator builds of every copy")
+    parser.add_argument("--apply-only", action="store_true", help="check that every row applies, run nothing")
+    args = parser.parse_args()
+
+    rows = read_table()
+    waivers = read_waivers()
+    chosen = select(rows, args.ids, args.units)
+    if not chosen:
+        sys.exit("mutants: no row selected")
+
+    if args.apply_only:
+        root = WORK / "apply"
+        make_copy(root)
+        gone = [row["id"] for row in chosen if not apply(row, root)]
+        shutil.rmtree(root)
+        print(f"mutants: {len(chosen) - len(gone)} of {len(chosen)} rows apply" + (f", line gone: {gone}" if gone else ""))
+        sys.exit(1 if gone else 0)
+    jobs = max(1, min(args.jobs, MAX_JOBS))
+    WORK.mkdir(parents=True, exist_ok=True)
+    statuses = {}
+
+    # Unmutated runs first, since a kill by a test that already fails proves nothing
+    tests = sorted({row["test"] for row in chosen})
+    if not args.no_baseline:
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            passing = dict(zip(tests, pool.map(lambda t: run_baseline(t, args.timeout, args.keep), tests)))
+        for test, (passed, seconds) in passing.items():
+            print(f"baseline {test}: {'pass' if passed else 'FAIL'} ({seconds:.0f} s)", flush=True)
+        for row in chosen:
+            if not passing[row["test"]][0]:
+                statuses[row["id"]] = BASELINE_FAILS
+    runnable = [row for row in chosen if row["id"] not in statuses]
+
+    def one(row):
+        status, seconds = run_row(row, args.timeout, args.keep)
+        print(f"mutant {row['id']:>3} {row['unit']:<14} {status:<12} ({seconds:.0f} s)", flush=True)
+        return row["id"], status
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        statuses.update(pool.map(one, runnable))
+    write_results(rows, statuses)
+
+    # Summary
+    failing = []
+    for row in chosen:
+        status = statuses[row["id"]]
+        waived = row["id"] in waivers
+        if status in (SURVIVED, TIME_OUT) and not waived:
+            failing.append(row)
+        elif status in (ERROR, BASELINE_FAILS):
+            failing.append(row)
+        elif status in (LINE_GONE, BUILD_ERROR):
+            print(f"mutant {row['id']}: {status}, the row leaves the table")
+        elif waived and status in (SURVIVED, TIME_OUT):
+            print(f"mutant {row['id']}: {status}, waived ({waivers[row['id']]})")
+    killed = sum(statuses[row["id"]] == KILLED for row in chosen)
+    print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(REPO)}")
+    for row in failing:
+        print(f"mutants: row {row['id']} ({row['unit']}, {row['file']}:{row['line']}) {statuses[row['id']]}")
+    sys.exit(1 if failing else 0)
+
+
+if __name__ == "__main__":
+    main()
