@@ -318,8 +318,8 @@ with one attempt status. When the last attempt has ended, hits that repeat
 another hit are marked DUPLICATE, and only then is the result written, so every
 status in a result is final.
 
-Configuration registers METRIC_THR, ERASE_THR and NORM_TARGET are sampled when
-a job starts on the engine and hold for the whole job.
+Configuration registers METRIC_THR, ERASE_THR, NORM_TARGET and SHADOW_MARGIN
+are sampled when a job starts on the engine and hold for the whole job.
 
 UCI jobs
 ~~~~~~~~
@@ -410,7 +410,7 @@ unchanged. The other fields of the same register still take their new value.
    * - 0x028
      - METRIC_THR
      - RW
-     - 384
+     - 512
      - [15:0] metric gate per 256 LLRs
    * - 0x02C
      - ERASE_THR
@@ -422,6 +422,11 @@ unchanged. The other fields of the same register still take their new value.
      - RW
      - 8
      - [4:0] 1 to 31, target mean magnitude
+   * - 0x034
+     - SHADOW_MARGIN
+     - RW
+     - 64
+     - [11:0] path metric margin of the shadow rule
    * - 0x040
      - HIGH_BASE_LO
      - RW
@@ -617,11 +622,13 @@ Configuration registers
 - DEADLINE_TICKS is sampled when a bank completes. WAIT_TICKS is sampled when
   a job starts to wait. A later write does not change a running count.
 - METRIC_THR sets the gate G = (METRIC_THR x E) >> 8 of each attempt. The
-  reset value 384 places the gate at 1.5 per LLR of normalized magnitude 8.
+  reset value 512 places the gate at 2 per LLR of normalized magnitude 8.
 - ERASE_THR marks a CCE erased when its magnitude sum is below it. The reset
   value 1 erases only CCEs whose 108 LLRs are all zero. A value of 0 erases
   nothing.
 - NORM_TARGET is the mean magnitude that read-out normalizes to.
+- SHADOW_MARGIN is the path metric gap that the shadow rule needs (section
+  Winner). Every value is allowed, and 0 restores the unconditional rule.
 
 Rings
 ~~~~~
@@ -1106,7 +1113,7 @@ issued, against the job's bank.
 
 - AL_CODE is above 4.
 - A is 0 or above 140.
-- E is not 0 and is below K or above 108 x AL.
+- E is above 108 x AL, or the resolved E (108 x AL for an E field of 0) is below K.
 - N is not 0 and is not a power of two from 32 to 512, or is below K.
 - FIRST_CCE + AL is above 128, or above the number of complete CCEs received
   in the bank (a short packet).
@@ -1331,7 +1338,7 @@ bit i is the coefficient of x^i. ROW(d) is x^(d + 24) mod g_CRC24C, and bit
 - Seed, PDCCH: S is the XOR of ROW(d) for d = A to A + 23, the contribution of
   the 24 ones that clause 7.3.2 places before the payload. For A = 40 the seed
   is 0x2F11FD. The mask has bit r set for r < RNTI_COUNT.
-- Seed, PBCH: S = 0 and the mask is one entry holding RNTI 0.
+- Seed, PBCH: S = 0 and the mask has the single entry 0.
 - Failed starts at 0 and unmasked-ok at 1.
 
 The bits of a leaf are applied in decoding order. For the j-th information
@@ -1340,9 +1347,12 @@ bit, with value v and k = pi(j) - A:
 - pi(j) < A and v = 1: S = S xor ROW(A - 1 - pi(j)).
 - 0 <= k < 8: if v differs from bit 23 - k of S, the path fails, unmasked-ok
   clears and the mask clears.
-- 8 <= k < 24: RNTI r stays in the mask only if v equals
+- 8 <= k < 24, PDCCH: RNTI r stays in the mask only if v equals
   (bit 23 - k of S) xor rnti_r[15 - (k - 8)], so the RNTI's most significant
   bit lands on CRC bit 8. When the mask becomes empty the path fails.
+- 8 <= k < 24, PBCH: these bits are unmasked as well and are checked like
+  CRC bits 0 to 7. No masked bit clears the PBCH mask, so unmasked-ok is set
+  only on paths that have not failed, and a PBCH path never shadows.
 
 Children inherit S, the mask, both flags and the decided bits of their parent.
 By the construction of clause 5.3.1.1, every payload bit that CRC bit k
@@ -1369,13 +1379,20 @@ The winner w is the lowest-index active path that has not failed, and its
 RNTI index is the lowest set bit of its mask.
 
 - Shadow rule: if an active path q < w has unmasked-ok set, has failed (its
-  mask became empty), and has the same decided bits as w at every information
-  position except those with pi(j) >= A + 8, the attempt is NO_HIT with
-  SHADOWED set.
+  mask became empty), has the same decided bits as w at every information
+  position except those with pi(j) >= A + 8, and has
+  PM_q + SHADOW_MARGIN <= PM_w, the attempt is NO_HIT with SHADOWED set. The
+  PMs are the 12-bit values after the last leaf's normalization, and the sum
+  is compared in 13 bits. A SHADOW_MARGIN of 0 drops the metric condition.
 - Otherwise the attempt is HIT if the absolute metric of w is at most G, and
   GATED if not.
 - MULTI is set when more than one active path is unfailed, or more than one
   RNTI is left in the mask of w.
+
+A noise error on a masked CRC bit leaves a small gap between PM_q and PM_w,
+while a DCI for a terminal whose RNTI is near one of ours mostly leaves a large
+one. The margin lets the first through as a hit and still rejects most of the
+second.
 
 The record's PATH, RNTI and METRIC report w, including for a GATED stop before
 the last leaf. For EARLY_STOP and for NO_HIT without a winner they report

@@ -16,7 +16,8 @@ from kal_model.scl import ABS_MAX  # noqa: E402
 from kal_model.stimulus import float_recover  # noqa: E402
 
 CCE_LLRS = 108
-METRIC_THR = 384
+METRIC_THR = 512
+SHADOW_MARGIN = 64
 ERASE_THR = 1
 NORM_TARGET = 8
 PORT_SCALE = 24.0  # port LLR per unit of received amplitude
@@ -359,7 +360,8 @@ def main():
         run.add_argument("--norm-target", type=int, default=NORM_TARGET)
         run.add_argument("--no-gate", action="store_true")
         run.add_argument("--no-shadow", action="store_true")
-        run.add_argument("--shadow-margin", type=int, default=0, help="shadow only when PM_w - PM_q is at least this")
+        run.add_argument("--shadow-margin", type=int, default=SHADOW_MARGIN,
+                         help="shadow only when PM_w - PM_q is at least this, 0 for always")
         run.add_argument("--shadow-scale", type=int, default=0, help="margin (scale x E) >> 8 instead")
         run.add_argument("--scan-thr", type=int_list, default=[], help="gate thresholds to evaluate afterwards")
         run.add_argument("--scan-margin", type=int_list, default=[0], help="shadow margins to evaluate afterwards")

@@ -18,6 +18,7 @@
 #define KAL_METRIC_THR           0x028u
 #define KAL_ERASE_THR            0x02Cu
 #define KAL_NORM_TARGET          0x030u
+#define KAL_SHADOW_MARGIN        0x034u
 #define KAL_HIGH_BASE_LO         0x040u
 #define KAL_HIGH_BASE_HI         0x044u
 #define KAL_HIGH_SIZE            0x048u
@@ -64,9 +65,10 @@
 #define KAL_VERSION_VALUE        0x00010000u
 #define KAL_DEADLINE_TICKS_RESET 1u
 #define KAL_WAIT_TICKS_RESET     2u
-#define KAL_METRIC_THR_RESET     384u
+#define KAL_METRIC_THR_RESET     512u
 #define KAL_ERASE_THR_RESET      1u
 #define KAL_NORM_TARGET_RESET    8u
+#define KAL_SHADOW_MARGIN_RESET  64u
 #define KAL_RING_SIZE_RESET      4u
 #define KAL_RING_SIZE_MIN        1u
 #define KAL_RING_SIZE_MAX        12u
@@ -109,6 +111,7 @@
 #define KAL_METRIC_THR_MASK      0x0000FFFFu
 #define KAL_ERASE_THR_MASK       0x00003FFFu
 #define KAL_NORM_TARGET_MASK     0x0000001Fu
+#define KAL_SHADOW_MARGIN_MASK   0x00000FFFu
 #define KAL_BASE_LO_MASK         0xFFFFFFC0u
 #define KAL_BASE_HI_MASK         0x000000FFu
 #define KAL_SIZE_MASK            0x0000000Fu

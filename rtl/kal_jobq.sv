@@ -55,6 +55,7 @@ module kal_jobq
     input  logic        [METRIC_THR_W-1:0]                  i_metric_thr,
     input  logic        [   CCE_SUM_W-1:0]                  i_erase_thr,
     input  logic        [      NMAG_W-1:0]                  i_norm_target,
+    input  logic        [        PM_W-1:0]                  i_shadow_margin,
     input  logic        [       RINGS-1:0][ AXI_ADDR_W-1:0] i_ring_base,
     input  logic        [       RINGS-1:0][RING_SIZE_W-1:0] i_ring_size,
     input  logic        [       RINGS-1:0][ RING_IDX_W-1:0] i_ring_producer,
@@ -389,6 +390,7 @@ module kal_jobq
   logic          [METRIC_THR_W-1:0] cfg_metric_thr_r;
   logic          [   CCE_SUM_W-1:0] cfg_erase_thr_r;
   logic          [      NMAG_W-1:0] cfg_norm_target_r;
+  logic          [        PM_W-1:0] cfg_shadow_margin_r;
   logic          [JOB_CYCLES_W-1:0] cycles_r;
   logic                             deadline_early_r;
   logic                             deadline_seen_r;
@@ -737,17 +739,18 @@ module kal_jobq
   // JOB PARAMETERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      high_job_r        <= '0;
-      high_slot_r       <= '0;
-      high_cand_addr_r  <= '0;
-      low_pay_addr_r    <= '0;
-      low_pay_words_r   <= '0;
-      low_a_r           <= '0;
-      low_e_r           <= '0;
-      low_log2_n_r      <= '0;
-      cfg_metric_thr_r  <= '0;
-      cfg_erase_thr_r   <= '0;
-      cfg_norm_target_r <= '0;
+      high_job_r          <= '0;
+      high_slot_r         <= '0;
+      high_cand_addr_r    <= '0;
+      low_pay_addr_r      <= '0;
+      low_pay_words_r     <= '0;
+      low_a_r             <= '0;
+      low_e_r             <= '0;
+      low_log2_n_r        <= '0;
+      cfg_metric_thr_r    <= '0;
+      cfg_erase_thr_r     <= '0;
+      cfg_norm_target_r   <= '0;
+      cfg_shadow_margin_r <= '0;
     end else begin
       if (check_high) begin
         high_job_r       <= desc_job;
@@ -762,9 +765,10 @@ module kal_jobq
         low_log2_n_r    <= desc_uci_log2_n;
       end
       if (start_high_job) begin
-        cfg_metric_thr_r  <= i_metric_thr;
-        cfg_erase_thr_r   <= i_erase_thr;
-        cfg_norm_target_r <= i_norm_target;
+        cfg_metric_thr_r    <= i_metric_thr;
+        cfg_erase_thr_r     <= i_erase_thr;
+        cfg_norm_target_r   <= i_norm_target;
+        cfg_shadow_margin_r <= i_shadow_margin;
       end
     end
   end
@@ -774,13 +778,15 @@ module kal_jobq
   always_comb begin
     o_srch_job = high_job_r;
     if (engine_r == ENG_SRCH) begin
-      o_srch_job.metric_thr  = cfg_metric_thr_r;
-      o_srch_job.erase_thr   = cfg_erase_thr_r;
-      o_srch_job.norm_target = cfg_norm_target_r;
+      o_srch_job.metric_thr    = cfg_metric_thr_r;
+      o_srch_job.erase_thr     = cfg_erase_thr_r;
+      o_srch_job.norm_target   = cfg_norm_target_r;
+      o_srch_job.shadow_margin = cfg_shadow_margin_r;
     end else begin
-      o_srch_job.metric_thr  = i_metric_thr;
-      o_srch_job.erase_thr   = i_erase_thr;
-      o_srch_job.norm_target = i_norm_target;
+      o_srch_job.metric_thr    = i_metric_thr;
+      o_srch_job.erase_thr     = i_erase_thr;
+      o_srch_job.norm_target   = i_norm_target;
+      o_srch_job.shadow_margin = i_shadow_margin;
     end
   end
 

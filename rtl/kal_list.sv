@@ -361,10 +361,12 @@ module kal_list
   end
 
   // WINNER, SECOND STAGE
-  // The shadow compare skips the masked CRC bits, chain indices A + 8 and above.
+  // The shadow compare skips the masked CRC bits, chain indices A + 8 and above. The metric condition reads pm_r,
+  // which holds its last-leaf value here, and is no deeper than the absolute-metric add and gate compare beside it.
   logic         [  K_MAX_DL-1:0] compare_mask;
   logic         [ A_MAX_DCI-1:0] payload_mask;
   logic         [     L_MAX-1:0] shadow_match;
+  logic         [     L_MAX-1:0] shadow_gap_ok;  // PM_q + margin <= PM_w
   logic                          shadowed;
   logic         [       ABS_W:0] win_abs_sum;
   logic         [     ABS_W-1:0] win_abs;
@@ -375,7 +377,11 @@ module kal_list
     for (int k = 0; k < K_MAX_DL; k++) compare_mask[k] = (k < K_LIVE) && (k < int'(i_att.a) + CRC_UNMASKED);
     for (int i = 0; i < A_MAX_DCI; i++) payload_mask[i] = (i < int'(i_att.a));
     for (int l = 0; l < L_MAX; l++) shadow_match[l] = ((decided[l] ^ win_decided_r) & compare_mask) == '0;
-    shadowed    = (shadow_cand_r & shadow_match) != '0;
+    for (int l = 0; l < L_MAX; l++) begin
+      shadow_gap_ok[l] = (i_att.shadow_margin == '0) ||
+          ({1'b0, pm_r[l]} + {1'b0, i_att.shadow_margin} <= {1'b0, win_pm_r});
+    end
+    shadowed    = (shadow_cand_r & shadow_match & shadow_gap_ok) != '0;
 
     win_abs_sum = {1'b0, offset_r} + (ABS_W + 1)'(win_pm_r);
     win_abs     = win_abs_sum[ABS_W] ? '1 : win_abs_sum[ABS_W-1:0];

@@ -156,18 +156,20 @@ package kal_pkg;
     logic [METRIC_THR_W-1:0]         metric_thr;
     logic [CCE_SUM_W-1:0]            erase_thr;
     logic [NMAG_W-1:0]               norm_target;
+    logic [PM_W-1:0]                 shadow_margin;
   } decode_job_t;
 
   // DECODER CORE ATTEMPT
   typedef struct packed {
     core_mode_e                      mode;
     logic [LOG_N_W-1:0]              log2_n;
-    logic [K_W-1:0]                  a;           // payload bits, equal to k in CORE_NOCRC
+    logic [K_W-1:0]                  a;              // payload bits, equal to k in CORE_NOCRC
     logic [K_W-1:0]                  k;
     logic [LIST_LOG2_W-1:0]          list_log2;
     logic [RNTI_MAX-1:0]             rnti_valid;
     logic [RNTI_MAX-1:0][RNTI_W-1:0] rnti;
-    logic [ABS_W-1:0]                gate;        // (METRIC_THR * E) >> 8
+    logic [ABS_W-1:0]                gate;           // (METRIC_THR * E) >> 8
+    logic [PM_W-1:0]                 shadow_margin;  // 0 drops the shadow metric condition
   } core_att_t;
 
   typedef struct packed {

@@ -28,17 +28,18 @@ module kal_regs
 
     input logic i_slot_tick,
 
-    output logic                                      o_enable,
-    output logic                                      o_abort,
-    input  logic                                      i_abort_done,
-    output logic [METRIC_FIELD_W-1:0]                 o_metric_thr,
-    output logic [   ERASE_THR_W-1:0]                 o_erase_thr,
-    output logic [ NORM_TARGET_W-1:0]                 o_norm_target,
-    output logic [         RINGS-1:0][    ADDR_W-1:0] o_ring_base,
-    output logic [         RINGS-1:0][    SIZE_W-1:0] o_ring_size,
-    output logic [         RINGS-1:0][RING_IDX_W-1:0] o_ring_producer,
-    output logic [         RINGS-1:0][RING_IDX_W-1:0] o_ring_consumer,
-    input  logic [         RINGS-1:0]                 i_consumer_step,
+    output logic                                       o_enable,
+    output logic                                       o_abort,
+    input  logic                                       i_abort_done,
+    output logic [ METRIC_FIELD_W-1:0]                 o_metric_thr,
+    output logic [    ERASE_THR_W-1:0]                 o_erase_thr,
+    output logic [  NORM_TARGET_W-1:0]                 o_norm_target,
+    output logic [SHADOW_MARGIN_W-1:0]                 o_shadow_margin,
+    output logic [          RINGS-1:0][    ADDR_W-1:0] o_ring_base,
+    output logic [          RINGS-1:0][    SIZE_W-1:0] o_ring_size,
+    output logic [          RINGS-1:0][RING_IDX_W-1:0] o_ring_producer,
+    output logic [          RINGS-1:0][RING_IDX_W-1:0] o_ring_consumer,
+    input  logic [          RINGS-1:0]                 i_consumer_step,
 
     input logic i_busy,
     input logic i_running,
@@ -154,62 +155,64 @@ module kal_regs
   end
 
   // REGISTER STATE
-  logic                                         enable_r;
-  logic                                         aborting_r;
-  logic                                         abort_pulse_r;
-  logic [    IRQ_CAUSES-1:0]                    irq_status_r;
-  logic [    IRQ_CAUSES-1:0]                    irq_enable_r;
-  logic [  TICK_COUNT_W-1:0]                    tick_count_r;
-  logic [       TICKS_W-1:0]                    deadline_ticks_r;
-  logic [       TICKS_W-1:0]                    wait_ticks_r;
-  logic [METRIC_FIELD_W-1:0]                    metric_thr_r;
-  logic [   ERASE_THR_W-1:0]                    erase_thr_r;
-  logic [ NORM_TARGET_W-1:0]                    norm_target_r;
-  logic [         RINGS-1:0][ADDR_W-1:BASE_LSB] ring_base_r;
-  logic [         RINGS-1:0][       SIZE_W-1:0] ring_size_r;
-  logic [         RINGS-1:0][   RING_IDX_W-1:0] producer_r;
-  logic [         RINGS-1:0][   RING_IDX_W-1:0] consumer_r;
-  logic                                         fetch_err_ring_r;
-  logic [    RING_IDX_W-1:0]                    fetch_err_index_r;
-  logic [        ADDR_W-1:0]                    fetch_err_addr_r;
-  logic [        ADDR_W-1:0]                    result_err_addr_r;
-  logic [  ATT_CYCLES_W-1:0]                    attempt_last_r;
-  logic [  ATT_CYCLES_W-1:0]                    attempt_max_r;
-  logic [  JOB_CYCLES_W-1:0]                    job_last_r;
-  logic [  DROP_COUNT_W-1:0]                    dropped_r;
-  logic [  ERR_COUNTERS-1:0][  ERR_COUNT_W-1:0] err_count_r;
-  logic [         BANKS-1:0][      TICKS_W-1:0] bank_timer_r;
-  logic [         BANKS-1:0]                    bank_expire_r;
-  logic [       TICKS_W-1:0]                    wait_timer_r;
-  logic                                         wait_expire_r;
+  logic                                          enable_r;
+  logic                                          aborting_r;
+  logic                                          abort_pulse_r;
+  logic [     IRQ_CAUSES-1:0]                    irq_status_r;
+  logic [     IRQ_CAUSES-1:0]                    irq_enable_r;
+  logic [   TICK_COUNT_W-1:0]                    tick_count_r;
+  logic [        TICKS_W-1:0]                    deadline_ticks_r;
+  logic [        TICKS_W-1:0]                    wait_ticks_r;
+  logic [ METRIC_FIELD_W-1:0]                    metric_thr_r;
+  logic [    ERASE_THR_W-1:0]                    erase_thr_r;
+  logic [  NORM_TARGET_W-1:0]                    norm_target_r;
+  logic [SHADOW_MARGIN_W-1:0]                    shadow_margin_r;
+  logic [          RINGS-1:0][ADDR_W-1:BASE_LSB] ring_base_r;
+  logic [          RINGS-1:0][       SIZE_W-1:0] ring_size_r;
+  logic [          RINGS-1:0][   RING_IDX_W-1:0] producer_r;
+  logic [          RINGS-1:0][   RING_IDX_W-1:0] consumer_r;
+  logic                                          fetch_err_ring_r;
+  logic [     RING_IDX_W-1:0]                    fetch_err_index_r;
+  logic [         ADDR_W-1:0]                    fetch_err_addr_r;
+  logic [         ADDR_W-1:0]                    result_err_addr_r;
+  logic [   ATT_CYCLES_W-1:0]                    attempt_last_r;
+  logic [   ATT_CYCLES_W-1:0]                    attempt_max_r;
+  logic [   JOB_CYCLES_W-1:0]                    job_last_r;
+  logic [   DROP_COUNT_W-1:0]                    dropped_r;
+  logic [   ERR_COUNTERS-1:0][  ERR_COUNT_W-1:0] err_count_r;
+  logic [          BANKS-1:0][      TICKS_W-1:0] bank_timer_r;
+  logic [          BANKS-1:0]                    bank_expire_r;
+  logic [        TICKS_W-1:0]                    wait_timer_r;
+  logic                                          wait_expire_r;
 
-  logic                                         enable_nxt;
-  logic                                         aborting_nxt;
-  logic                                         abort_start;
-  logic                                         abort_done;
-  logic [    IRQ_CAUSES-1:0]                    irq_set;
-  logic [    IRQ_CAUSES-1:0]                    irq_status_nxt;
-  logic [    IRQ_CAUSES-1:0]                    irq_enable_nxt;
-  logic [       TICKS_W-1:0]                    deadline_ticks_nxt;
-  logic [       TICKS_W-1:0]                    wait_ticks_nxt;
-  logic [METRIC_FIELD_W-1:0]                    metric_thr_nxt;
-  logic [   ERASE_THR_W-1:0]                    erase_thr_nxt;
-  logic [ NORM_TARGET_W-1:0]                    norm_target_nxt;
-  logic [         RINGS-1:0][ADDR_W-1:BASE_LSB] ring_base_nxt;
-  logic [         RINGS-1:0][       SIZE_W-1:0] ring_size_nxt;
-  logic [         RINGS-1:0][   RING_IDX_W-1:0] producer_nxt;
-  logic [         RINGS-1:0][   RING_IDX_W-1:0] consumer_nxt;
-  logic [  ATT_CYCLES_W-1:0]                    attempt_max_nxt;
-  logic [  DROP_COUNT_W-1:0]                    dropped_nxt;
-  logic [  ERR_COUNTERS-1:0][  ERR_COUNT_W-1:0] err_count_nxt;
-  logic [         BANKS-1:0][      TICKS_W-1:0] bank_timer_nxt;
-  logic [         BANKS-1:0]                    bank_expire_nxt;
-  logic [       TICKS_W-1:0]                    wait_timer_nxt;
-  logic                                         wait_expire_nxt;
+  logic                                          enable_nxt;
+  logic                                          aborting_nxt;
+  logic                                          abort_start;
+  logic                                          abort_done;
+  logic [     IRQ_CAUSES-1:0]                    irq_set;
+  logic [     IRQ_CAUSES-1:0]                    irq_status_nxt;
+  logic [     IRQ_CAUSES-1:0]                    irq_enable_nxt;
+  logic [        TICKS_W-1:0]                    deadline_ticks_nxt;
+  logic [        TICKS_W-1:0]                    wait_ticks_nxt;
+  logic [ METRIC_FIELD_W-1:0]                    metric_thr_nxt;
+  logic [    ERASE_THR_W-1:0]                    erase_thr_nxt;
+  logic [  NORM_TARGET_W-1:0]                    norm_target_nxt;
+  logic [SHADOW_MARGIN_W-1:0]                    shadow_margin_nxt;
+  logic [          RINGS-1:0][ADDR_W-1:BASE_LSB] ring_base_nxt;
+  logic [          RINGS-1:0][       SIZE_W-1:0] ring_size_nxt;
+  logic [          RINGS-1:0][   RING_IDX_W-1:0] producer_nxt;
+  logic [          RINGS-1:0][   RING_IDX_W-1:0] consumer_nxt;
+  logic [   ATT_CYCLES_W-1:0]                    attempt_max_nxt;
+  logic [   DROP_COUNT_W-1:0]                    dropped_nxt;
+  logic [   ERR_COUNTERS-1:0][  ERR_COUNT_W-1:0] err_count_nxt;
+  logic [          BANKS-1:0][      TICKS_W-1:0] bank_timer_nxt;
+  logic [          BANKS-1:0]                    bank_expire_nxt;
+  logic [        TICKS_W-1:0]                    wait_timer_nxt;
+  logic                                          wait_expire_nxt;
 
   // Byte strobes merge into the addressed register's current value
-  logic [    REG_DATA_W-1:0]                    wr_old_word;
-  logic [    REG_DATA_W-1:0]                    wr_word;
+  logic [     REG_DATA_W-1:0]                    wr_old_word;
+  logic [     REG_DATA_W-1:0]                    wr_word;
 
   always_comb begin
     wr_old_word = '0;
@@ -220,6 +223,7 @@ module kal_regs
       REG_METRIC_THR: wr_old_word = REG_DATA_W'(metric_thr_r);
       REG_ERASE_THR: wr_old_word = REG_DATA_W'(erase_thr_r);
       REG_NORM_TARGET: wr_old_word = REG_DATA_W'(norm_target_r);
+      REG_SHADOW_MARGIN: wr_old_word = REG_DATA_W'(shadow_margin_r);
       REG_HIGH_BASE_LO: wr_old_word = {ring_base_r[RING_HIGH][31:BASE_LSB], BASE_LSB'(0)};
       REG_HIGH_BASE_HI: wr_old_word = REG_DATA_W'(ring_base_r[RING_HIGH][ADDR_W-1:32]);
       REG_HIGH_SIZE: wr_old_word = REG_DATA_W'(ring_size_r[RING_HIGH]);
@@ -315,6 +319,11 @@ module kal_regs
     norm_target_nxt = norm_target_r;
     if (wr_en && wr_addr == REG_NORM_TARGET && wr_word[NORM_TARGET_W-1:0] != '0) begin
       norm_target_nxt = wr_word[NORM_TARGET_W-1:0];
+    end
+
+    shadow_margin_nxt = shadow_margin_r;
+    if (wr_en && wr_addr == REG_SHADOW_MARGIN) begin
+      shadow_margin_nxt = wr_word[SHADOW_MARGIN_W-1:0];
     end
   end
 
@@ -434,6 +443,7 @@ module kal_regs
       metric_thr_r      <= METRIC_THR_RESET;
       erase_thr_r       <= ERASE_THR_RESET;
       norm_target_r     <= NORM_TARGET_RESET;
+      shadow_margin_r   <= SHADOW_MARGIN_RESET;
       ring_base_r       <= '0;
       ring_size_r       <= {RINGS{RING_SIZE_RESET}};
       producer_r        <= '0;
@@ -463,6 +473,7 @@ module kal_regs
       metric_thr_r     <= metric_thr_nxt;
       erase_thr_r      <= erase_thr_nxt;
       norm_target_r    <= norm_target_nxt;
+      shadow_margin_r  <= shadow_margin_nxt;
       ring_base_r      <= ring_base_nxt;
       ring_size_r      <= ring_size_nxt;
       producer_r       <= producer_nxt;
@@ -497,6 +508,7 @@ module kal_regs
   assign o_metric_thr = metric_thr_r;
   assign o_erase_thr = erase_thr_r;
   assign o_norm_target = norm_target_r;
+  assign o_shadow_margin = shadow_margin_r;
   assign o_bank_expire = bank_expire_r;
   assign o_wait_expire = wait_expire_r;
   assign o_irq = rst_n && |(irq_status_r & irq_enable_r);
@@ -559,6 +571,7 @@ module kal_regs
       REG_METRIC_THR: rd_word = REG_DATA_W'(metric_thr_r);
       REG_ERASE_THR: rd_word = REG_DATA_W'(erase_thr_r);
       REG_NORM_TARGET: rd_word = REG_DATA_W'(norm_target_r);
+      REG_SHADOW_MARGIN: rd_word = REG_DATA_W'(shadow_margin_r);
       REG_HIGH_BASE_LO: rd_word = {ring_base_r[RING_HIGH][31:BASE_LSB], BASE_LSB'(0)};
       REG_HIGH_BASE_HI: rd_word = REG_DATA_W'(ring_base_r[RING_HIGH][ADDR_W-1:32]);
       REG_HIGH_SIZE: rd_word = REG_DATA_W'(ring_size_r[RING_HIGH]);

@@ -132,7 +132,8 @@ module kal_srch_issue
     entry_bad = 1'b0;
     if (entry.al_code[2:0] > 3'(AL_CODE_MAX)) entry_bad = 1'b1;
     if (entry.a == '0 || entry.a > 8'(A_MAX_DCI)) entry_bad = 1'b1;
-    if (entry.e != '0 && (entry.e < FIELD_W'(entry_k) || entry.e > FIELD_W'(entry_e_max))) entry_bad = 1'b1;
+    if (entry.e > FIELD_W'(entry_e_max)) entry_bad = 1'b1;
+    if (((entry.e == '0) ? FIELD_W'(entry_e_max) : entry.e) < FIELD_W'(entry_k)) entry_bad = 1'b1;
     if (entry.n != '0 && (!entry_n_pow2 || entry.n < FIELD_W'(entry_k))) entry_bad = 1'b1;
     if (entry_cce_end > SUM_W'(CCES_PER_BANK) || entry_cce_end > SUM_W'(i_bank_cces)) entry_bad = 1'b1;
   end
@@ -268,6 +269,7 @@ module kal_srch_issue
         att_r.rnti_valid <= is_pbch ? RNTI_MAX'(1) : RNTI_MAX'((9'd1 << i_job.rnti_count) - 9'd1);
         att_r.rnti <= is_pbch ? '0 : i_job.rnti;
         att_r.gate <= ABS_W'(gate_product >> 8);
+        att_r.shadow_margin <= i_job.shadow_margin;
       end
 
       if (state_r == ST_MODE) rm_mode_r <= select_rm_mode(e_r, A_UCI_W'(k_r), log2_n_r);

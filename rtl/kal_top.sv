@@ -98,6 +98,7 @@ module kal_top
   logic        [METRIC_THR_W-1:0]                 metric_thr;
   logic        [   CCE_SUM_W-1:0]                 erase_thr;
   logic        [      NORM_W-1:0]                 norm_target;
+  logic        [        PM_W-1:0]                 shadow_margin;
   logic        [       RINGS-1:0][    ADDR_W-1:0] ring_base;
   logic        [       RINGS-1:0][    SIZE_W-1:0] ring_size;
   logic        [       RINGS-1:0][RING_IDX_W-1:0] ring_producer;
@@ -165,6 +166,7 @@ module kal_top
       .o_metric_thr           (metric_thr),
       .o_erase_thr            (erase_thr),
       .o_norm_target          (norm_target),
+      .o_shadow_margin        (shadow_margin),
       .o_ring_base            (ring_base),
       .o_ring_size            (ring_size),
       .o_ring_producer        (ring_producer),
@@ -285,6 +287,7 @@ module kal_top
       .i_metric_thr           (metric_thr),
       .i_erase_thr            (erase_thr),
       .i_norm_target          (norm_target),
+      .i_shadow_margin        (shadow_margin),
       .i_ring_base            (ring_base),
       .i_ring_size            (ring_size),
       .i_ring_producer        (ring_producer),

@@ -10,7 +10,7 @@ import kal_sim
 import kal_model as km
 from kal_model.construction import LEAF_FROZEN, MODE_NOCRC, MODE_PBCH, MODE_PDCCH, build_code, custom_code
 from kal_model.packing import read_layouts
-from kal_model.stimulus import dci_frames, near_pair_channel, noise_channel
+from kal_model.stimulus import codeword, dci_frames, near_pair_channel, noise_channel
 
 REPO = Path(__file__).resolve().parents[2]
 LAYOUTS, PARAMS = read_layouts(REPO / "rtl" / "kal_pkg.sv")
@@ -26,7 +26,8 @@ LEAVES_MAX = PARAMS["LEAVES_MAX"]
 K_MAX_DL = PARAMS["K_MAX_DL"]
 ABORTED = km.STATUS["ABORTED"]
 HIT = km.STATUS["HIT"]
-METRIC_THR = 384
+METRIC_THR = 512
+SHADOW_MARGIN = 64
 ABORT_LIMIT = 16
 LATENCY_TARGET = 1200
 NOISE_TARGET = 600
@@ -49,7 +50,7 @@ def pack_att(code, case):
     rnti = list(rntis) + [0] * (L_MAX - len(rntis))
     return ATT.pack({"mode": code.mode, "log2_n": code.log2_n, "a": code.a, "k": code.k,
                      "list_log2": case.list_size.bit_length() - 1, "rnti_valid": (1 << len(rntis)) - 1,
-                     "rnti": rnti, "gate": case.gate})
+                     "rnti": rnti, "gate": case.gate, "shadow_margin": case.shadow_margin})
 
 
 def llr_word(values):
@@ -68,7 +69,8 @@ def mask_bits(row):
 
 class Case:
 
-    def __init__(self, name, code, chan, list_size=8, rnti=RNTIS, gate=None, abort_at=None):
+    def __init__(self, name, code, chan, list_size=8, rnti=RNTIS, gate=None, abort_at=None,
+                 shadow_margin=SHADOW_MARGIN):
         self.name = name
         self.code = code
         self.chan = np.asarray(chan, dtype=np.int64)
@@ -76,8 +78,10 @@ class Case:
         self.rnti = tuple(rnti)
         self.gate = (METRIC_THR * code.e) >> 8 if gate is None else gate
         self.abort_at = abort_at
-        self.expected = km.decode(self.chan, code, km.Attempt(list_size, self.rnti if code.mode == MODE_PDCCH else (),
-                                                             gate=self.gate), trace=True).frame(0)
+        self.shadow_margin = shadow_margin
+        rntis = self.rnti if code.mode == MODE_PDCCH else ()
+        self.expected = km.decode(self.chan, code, km.Attempt(list_size, rntis, gate=self.gate,
+                                                             shadow_margin=shadow_margin), trace=True).frame(0)
 
     def blocks(self):
         padded = np.zeros(max(self.code.n, LANES), dtype=np.int64)
@@ -142,7 +146,11 @@ def regression_cases():
         code = build_code(40, n, n=n)
         payload = rng.integers(0, 2, 40)
         chan = near_pair_channel(code, payload, 0x5A5A, 0x5A5A ^ delta, strong=100, weak=1)
+        cases.append(Case(f"near RNTI N={n} margin 0", code, chan, rnti=(0x5A5A ^ delta,), shadow_margin=0))
         cases.append(Case(f"near RNTI N={n}", code, chan, rnti=(0x5A5A ^ delta,)))
+        distance = int((codeword(code, payload, 0x5A5A) != codeword(code, payload, 0x5A5A ^ delta)).sum())
+        wide = near_pair_channel(code, payload, 0x5A5A, 0x5A5A ^ delta, strong=100, weak=SHADOW_MARGIN // distance)
+        cases.append(Case(f"near RNTI N={n} gap {SHADOW_MARGIN}", code, wide, rnti=(0x5A5A ^ delta,)))
         cases.append(Case(f"two RNTIs N={n}", code, chan, rnti=(0x0001, 0x5A5A ^ delta, 0x5A5A)))
         wrong = RNTIS[:7] + (0x5A5A ^ 0x0001,)
         cases.append(Case(f"near RNTI LSB N={n}", code, chan, rnti=wrong))

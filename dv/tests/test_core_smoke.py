@@ -20,6 +20,7 @@ MAG = 20
 CORE_PDCCH, CORE_PBCH, CORE_NOCRC = 0, 1, 2
 ATT_HIT, ATT_NO_HIT, ATT_EARLY_STOP, ATT_GATED, ATT_ABORTED, ATT_WATCHDOG = 0, 2, 3, 4, 9, 10
 GATE_OPEN = (1 << 20) - 1
+SHADOW_MARGIN = 64  # SHADOW_MARGIN reset value
 ABORT_CYCLES_MAX = 16
 ATTEMPT_CYCLES_MAX = 1200
 
@@ -72,12 +73,12 @@ def pack_tables(code):
     return (((frozen << N_MAX) << (2 * LEAVES_MAX) | classes) << (K_MAX_DL * K_W)) | crc
 
 
-def pack_att(mode, log2_n, a, k, list_log2, rntis, gate):
+def pack_att(mode, log2_n, a, k, list_log2, rntis, gate, shadow_margin=SHADOW_MARGIN):
     rnti_valid = sum(1 << i for i in range(len(rntis)))
     rnti_field = sum(r << (16 * i) for i, r in enumerate(rntis))
     value = mode
     for field, width in [(log2_n, 4), (a, 8), (k, 8), (list_log2, 2), (rnti_valid, 8), (rnti_field, 128),
-                         (gate, 20)]:
+                         (gate, 20), (shadow_margin, 12)]:
         value = (value << width) | field
     return value
 

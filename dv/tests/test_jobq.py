@@ -22,6 +22,7 @@ ATT_STATUSES = 11
 BANK_EMPTY, BANK_FILLING, BANK_READY, BANK_EXPIRED = range(4)
 
 RING_BASE = {HIGH: 0x10000, LOW: 0x18000}
+CONFIG_FIELDS = ("metric_thr", "erase_thr", "norm_target", "shadow_margin")  # sampled at job start
 AXI_CACHE, AXI_PROT = 0b0011, 0b010
 
 
@@ -157,9 +158,14 @@ class Search:
             self.start(self.env.unpack_job(int(dut.o_srch_job.value)))
             self.job["bank"] = int(dut.o_srch_bank.value)
             self.job["bank_cces"] = int(dut.o_srch_bank_cces.value)
+            if self.env.config_after_start:
+                self.env.set_config(*self.env.config_after_start.pop(0))
             return
         if not self.busy:
             return
+        held = self.env.unpack_job(int(dut.o_srch_job.value))
+        for name in CONFIG_FIELDS:
+            assert held[name] == self.job[name], f"{name} changed during the job"
         count = self.job["cand_count"] if self.job["mode"] == MODE_PDCCH else 0
         if self.cand_idx > 0 and len(self.cand_read) < self.cand_idx:
             self.cand_read.append(int(dut.o_srch_cand_entry.value))
@@ -328,7 +334,8 @@ class Env:
         self.writes = []
         self.errors = []
         self.axi_pending = {}
-        self.metric_thr, self.erase_thr, self.norm_target = 384, 1, 8
+        self.set_config(512, 1, 8, 64)
+        self.config_after_start = []  # register values written right after each job start
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
                           size=RAM_SIZE)
         for interface in (self.ram.read_if, self.ram.write_if):
@@ -359,9 +366,13 @@ class Env:
                 channel.set_pause_generator(None)
                 channel.pause = False
 
+    def set_config(self, metric_thr, erase_thr, norm_target, shadow_margin):
+        self.metric_thr, self.erase_thr, self.norm_target, self.shadow_margin = (metric_thr, erase_thr, norm_target,
+                                                                                 shadow_margin)
+
     def unpack_job(self, value):
-        fields = [("norm_target", 5), ("erase_thr", 14), ("metric_thr", 16), ("ssb", 3), ("cell", 10), ("l_max", 7),
-                  ("first_cce", 7), ("cand_count", 7)]
+        fields = [("shadow_margin", 12), ("norm_target", 5), ("erase_thr", 14), ("metric_thr", 16), ("ssb", 3),
+                  ("cell", 10), ("l_max", 7), ("first_cce", 7), ("cand_count", 7)]
         job = {}
         for name, width in fields:
             job[name] = value & ((1 << width) - 1)
@@ -384,6 +395,7 @@ class Env:
         dut.i_metric_thr.value = self.metric_thr
         dut.i_erase_thr.value = self.erase_thr
         dut.i_norm_target.value = self.norm_target
+        dut.i_shadow_margin.value = self.shadow_margin
         dut.i_ring_base.value = RING_BASE[HIGH] | RING_BASE[LOW] << 40
         dut.i_ring_size.value = self.size[HIGH] | self.size[LOW] << 4
         dut.i_ring_producer.value = self.producer[HIGH] | self.producer[LOW] << 12
@@ -565,6 +577,7 @@ async def jobq_every_mode(dut):
     env.ram.write(0x30000, payload)
     env.post(LOW, uci_desc(0xB1, 0x43000, 0x30000, a=300, e=1000))
     env.post(LOW, uci_desc(0xB2, 0x44000, 0x30000, a=12, e=21, n=32))
+    env.config_after_start = [(700, 2, 9, 5)]
     env.enable = 1
     await env.drain()
 
@@ -572,7 +585,8 @@ async def jobq_every_mode(dut):
     assert pdcch["mode"] == MODE_PDCCH and pdcch["list"] == 2 and pdcch["rnti_count"] == 3
     assert pdcch["cand_count"] == 5 and pdcch["rnti"] == [0x1000 + r for r in range(8)]
     assert pdcch["scramble"] == [(0x100 + s, 0x200 + s) for s in range(4)]
-    assert (pdcch["metric_thr"], pdcch["erase_thr"], pdcch["norm_target"]) == (384, 1, 8)
+    assert tuple(pdcch[name] for name in CONFIG_FIELDS) == (512, 1, 8, 64)
+    assert tuple(pbch[name] for name in CONFIG_FIELDS) == (700, 2, 9, 5), "the next job samples the new registers"
     assert pdcch["bank"] == 0 and pdcch["bank_cces"] == 100
     assert pdcch["cand_read"] == cands, "candidate entries read back differ from memory"
     assert pbch["mode"] == MODE_PBCH and pbch["cand_count"] == 1 and pbch["first_cce"] == 40

@@ -26,13 +26,14 @@ CRC_UNMASKED = 8
 
 PDCCH, PBCH, NOCRC = 0, 1, 2
 HIT, NO_HIT, GATED = 0, 2, 4
+SHADOW_MARGIN = 64  # SHADOW_MARGIN reset value
 
 # g_CRC24C(D) of 38.212 clause 5.1, exponents below D^24
 CRC24C_TERMS = (23, 21, 20, 17, 15, 13, 12, 8, 4, 2, 1, 0)
 CRC24C_LOW = sum(1 << e for e in CRC24C_TERMS)
 
 ATT_FIELDS = [("mode", 2), ("log2_n", 4), ("a", 8), ("k", 8), ("list_log2", 2), ("rnti_valid", 8), ("rnti", 128),
-              ("gate", 20)]
+              ("gate", 20), ("shadow_margin", 12)]
 RESULT_FIELDS = [("status", 4), ("path", 3), ("rnti_idx", 3), ("multi", 1), ("shadowed", 1), ("abs_metric", 20),
                  ("leaves", 8), ("cycles", 16), ("payload", 140)]
 TRACE_FIELDS = [("leaf", 7), ("frozen", 1), ("active", 8), ("parent", 24), ("pattern", 32), ("pm", 96),
@@ -253,8 +254,10 @@ class Reference:
         result["rnti_idx"] = (alive & -alive).bit_length() - 1
         result["multi"] = int(sum(ok) > 1 or bin(alive).count("1") > 1)
         span = att["a"] + CRC_UNMASKED
+        margin = att["shadow_margin"]
         shadowed = att["mode"] == PDCCH and any(
-            q.unmasked_ok and q.alive == 0 and q.decided[:span] == chosen.decided[:span] for q in self.paths[:winner])
+            q.unmasked_ok and q.alive == 0 and q.decided[:span] == chosen.decided[:span] and
+            (margin == 0 or q.pm + margin <= chosen.pm) for q in self.paths[:winner])
         result["shadowed"] = int(shadowed)
         if shadowed:
             result["status"] = NO_HIT
@@ -410,6 +413,7 @@ async def run_attempt(bench, rng, att, frozen, order, metric_of, gaps=(0, 2)):
     dut = bench.dut
     n = att["log2_n"]
     leaves = 1 << (n - 2)
+    att.setdefault("shadow_margin", SHADOW_MARGIN)
     ref = Reference(att, order, frozen)
     dut.i_att.value = pack_struct(ATT_FIELDS, {**att, "rnti": pack(att["rnti"], 16)})
     dut.i_crc_idx.value = pack(order + [0] * (K_MAX - len(order)), 8)
@@ -505,7 +509,8 @@ def random_attempt(rng, mode=None, log2_n=None, list_log2=None):
         a = k
     rnti = [rng.randrange(1 << 16) for _ in range(RNTI_MAX)]
     att = {"mode": mode, "log2_n": log2_n, "a": a, "k": k, "list_log2": rng.randint(1, 3) if list_log2 is None
-           else list_log2, "rnti_valid": rng.randrange(1, 256), "rnti": rnti, "gate": ABS_MAX}
+           else list_log2, "rnti_valid": rng.randrange(1, 256), "rnti": rnti, "gate": ABS_MAX,
+           "shadow_margin": rng.choice([0, SHADOW_MARGIN, rng.randint(1, 16), rng.randrange(1 << 12)])}
     return att
 
 
@@ -615,7 +620,7 @@ async def near_rnti_shadow(dut):
     await bench.reset()
     sent_rnti = 0x5A3C
     att = {"mode": PDCCH, "log2_n": 6, "a": 20, "k": 44, "list_log2": 2, "rnti_valid": 0b1,
-           "rnti": [sent_rnti ^ 1] + [0] * 7, "gate": ABS_MAX}
+           "rnti": [sent_rnti ^ 1] + [0] * 7, "gate": ABS_MAX, "shadow_margin": 0}
     positions, frozen, order = build_case(rng, att, "identity")
     payload = [rng.randrange(2) for _ in range(20)]
     sent = chain_bits(PDCCH, payload, sent_rnti)
@@ -631,6 +636,44 @@ async def near_rnti_shadow(dut):
                (u_vector(6, positions, order, near), 3)]
     _, final = await run_attempt(bench, rng, att, frozen, order, Targets(rng, targets, (200, 508)))
     assert final["status"] == HIT and final["shadowed"] == 0 and final["path"] == 1, final
+
+
+@cocotb.test()
+async def near_rnti_margin(dut):
+    """The shadow rule needs PM_q + SHADOW_MARGIN <= PM_w: a gap below the margin is a hit, one at it is shadowed."""
+    rng = random.Random(18)
+    bench = Bench(dut)
+    await bench.reset()
+    sent_rnti = 0x1238
+    att = {"mode": PDCCH, "log2_n": 7, "a": 24, "k": 48, "list_log2": 3, "rnti_valid": 0b1,
+           "rnti": [sent_rnti ^ 0x0008] + [0] * 7, "gate": ABS_MAX}
+    positions, frozen, order = build_case(rng, att, "identity")
+    payload = [rng.randrange(2) for _ in range(24)]
+    sent = u_vector(7, positions, order, chain_bits(PDCCH, payload, sent_rnti))
+    near = u_vector(7, positions, order, chain_bits(PDCCH, payload, sent_rnti ^ 0x0008))
+
+    # A best path that fails an unmasked bit puts the shadow path at path 1 with a nonzero PM, so a margin of
+    # 4095 overflows 12 bits and only a 13-bit compare keeps it from shadowing.
+    decoy_chain = chain_bits(PDCCH, [1 - payload[0]] + payload[1:], sent_rnti)
+    decoy_chain[24 + 2] ^= 1
+    decoy = u_vector(7, positions, order, decoy_chain)
+
+    # Every leaf after the two paths part costs the near path the extra amount
+    for extra in (3, 70):
+        metrics = Targets(rng, [(decoy, 0), (sent, 1), (near, 1 + extra)], (300, 508))
+        ref, final = await run_attempt(bench, rng, {**att, "shadow_margin": 0}, frozen, order, metrics)
+        assert ref.paths[0].failed and not ref.paths[0].unmasked_ok and ref.paths[1].pm > 0
+        gap = ref.paths[2].pm - ref.paths[1].pm
+        assert final["status"] == NO_HIT and final["shadowed"] == 1 and final["path"] == 2, final
+        assert 0 < gap and gap % extra == 0, gap
+
+        for margin in (SHADOW_MARGIN, gap, gap + 1, PM_MAX):
+            ref, final = await run_attempt(bench, rng, {**att, "shadow_margin": margin}, frozen, order, metrics)
+            assert ref.paths[2].pm - ref.paths[1].pm == gap
+            shadowed = gap >= margin
+            expected = (NO_HIT, 1) if shadowed else (HIT, 0)
+            assert (final["status"], final["shadowed"], final["path"]) == (*expected, 2), (extra, margin, final)
+        assert (gap < SHADOW_MARGIN) == (extra == 3), f"gap {gap} with extra cost {extra}"
 
 
 @cocotb.test()

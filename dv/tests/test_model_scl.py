@@ -7,13 +7,15 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import kal_model as km  # noqa: E402
-from kal_model.construction import MODE_NOCRC, build_code, custom_code  # noqa: E402
+from kal_model.construction import MODE_NOCRC, MODE_PBCH, build_code, custom_code  # noqa: E402
+from kal_model.crc import pbch_crc_attach  # noqa: E402
 from kal_model.encoder import place_bits  # noqa: E402
 from kal_model.float_scl import crc_select  # noqa: E402
-from kal_model.stimulus import dci_frames, near_pair_channel, noise_channel  # noqa: E402
+from kal_model.stimulus import codeword, dci_frames, near_pair_channel, noise_channel  # noqa: E402
 from kal_model.frontend import READ_ALL_ZERO, READ_ERASED, READ_OK, RECIP  # noqa: E402
 
 HIT = km.STATUS["HIT"]
+SHADOW_MARGIN = 64  # SHADOW_MARGIN reset value
 RNTIS = (0x1234, 0xBEEF, 0x0001, 0x7FFF, 0x8000, 0x4A4A, 0x0F0F, 0xC3C3)
 
 
@@ -123,8 +125,50 @@ def test_near_rnti_is_shadowed(n, delta):
     for trial in range(3):
         payload = rng.integers(0, 2, 40)
         chan = near_pair_channel(code, payload, 0x5A5A, 0x5A5A ^ delta, strong=100, weak=1)
-        out = km.decode(chan, code, km.Attempt(8, (0x5A5A ^ delta,), gate=1 << 19)).frame(0)
+        out = km.decode(chan, code, km.Attempt(8, (0x5A5A ^ delta,), gate=1 << 19, shadow_margin=0)).frame(0)
         assert out["status"] == km.STATUS["NO_HIT"] and out["shadowed"]
+
+
+@pytest.mark.parametrize("n,delta", NEAR_CASES)
+def test_near_rnti_margin(n, delta):
+    """With the reset margin, a near tie below it is a hit and a gap of exactly the margin is shadowed."""
+    rng = np.random.default_rng(17)
+    code = build_code(40, n, n=n)
+    rnti = (0x5A5A ^ delta,)
+    for trial in range(3):
+        payload = rng.integers(0, 2, 40)
+        tie = near_pair_channel(code, payload, 0x5A5A, 0x5A5A ^ delta, strong=100, weak=1)
+        out = km.decode(tie, code, km.Attempt(8, rnti, gate=1 << 19, shadow_margin=SHADOW_MARGIN))
+        assert 0 < out.shadow_gap[0] < SHADOW_MARGIN
+        assert out.status[0] == HIT and not out.shadowed[0] and np.array_equal(out.payload[0], payload)
+
+        # The gap is the weak magnitude times the distance of the two codewords
+        distance = int((codeword(code, payload, 0x5A5A) != codeword(code, payload, 0x5A5A ^ delta)).sum())
+        assert SHADOW_MARGIN % distance == 0
+        wide = near_pair_channel(code, payload, 0x5A5A, 0x5A5A ^ delta, strong=100, weak=SHADOW_MARGIN // distance)
+        out = km.decode(wide, code, km.Attempt(8, rnti, gate=1 << 19, shadow_margin=SHADOW_MARGIN))
+        assert out.shadow_gap[0] == SHADOW_MARGIN
+        assert out.status[0] == km.STATUS["NO_HIT"] and out.shadowed[0]
+        out = km.decode(wide, code, km.Attempt(8, rnti, gate=1 << 19, shadow_margin=SHADOW_MARGIN + 1))
+        assert out.status[0] == HIT and not out.shadowed[0]
+
+
+def test_pbch_masked_crc_bits_act_unmasked():
+    """A better PBCH path that fails CRC bit 9 is an ordinary failed path, so the correct path behind it wins."""
+    code = build_code(32, 864, MODE_PBCH, n=512)
+    payload = np.random.default_rng(21).integers(0, 2, 32)
+    sent = pbch_crc_attach(payload)
+    flipped = sent.copy()
+    flipped[32 + 9] ^= 1
+    first = km.polar_encode(place_bits(code, flipped))
+    second = km.polar_encode(place_bits(code, sent))
+    magnitude = np.where(first == second, 100, 1)
+    chan = np.where(first == 1, -magnitude, magnitude)
+    out = km.decode(chan, code, km.Attempt(8, (), gate=1 << 19, shadow_margin=0), trace=True).frame(0)
+    last = out["trace"][-1]
+    assert last["failed"][0] and last["alive"][0] == 0
+    assert out["status"] == HIT and out["path"] == 1 and not out["shadowed"]
+    assert np.array_equal(out["payload"], payload)
 
 
 @pytest.mark.parametrize("n,delta", NEAR_CASES)

@@ -23,9 +23,10 @@ REGISTERS = {
     "SLOT_TICK_COUNT": (0x018, RO, 0, 0, None),
     "DEADLINE_TICKS": (0x020, RW, 1, 0xF, (1, 15)),
     "WAIT_TICKS": (0x024, RW, 2, 0xF, (1, 15)),
-    "METRIC_THR": (0x028, RW, 384, 0xFFFF, None),
+    "METRIC_THR": (0x028, RW, 512, 0xFFFF, None),
     "ERASE_THR": (0x02C, RW, 1, 0x3FFF, None),
     "NORM_TARGET": (0x030, RW, 8, 0x1F, (1, 31)),
+    "SHADOW_MARGIN": (0x034, RW, 64, 0xFFF, None),
     "HIGH_BASE_LO": (0x040, RW, 0, 0xFFFFFFC0, None),
     "HIGH_BASE_HI": (0x044, RW, 0, 0xFF, None),
     "HIGH_SIZE": (0x048, RW, 4, 0xF, (1, 12)),
@@ -286,7 +287,7 @@ async def regs_first_cycle_after_reset(dut):
     dut.s_axil_arvalid.value = 0
     await ReadOnly()
     assert int(dut.s_axil_rvalid.value) == 1
-    assert int(dut.s_axil_rdata.value) == 384, "read in the first cycle returns the reset value"
+    assert int(dut.s_axil_rdata.value) == 512, "read in the first cycle returns the reset value"
     await FallingEdge(dut.clk)
     await ReadOnly()
     assert int(dut.s_axil_bvalid.value) == 1
@@ -360,7 +361,7 @@ async def regs_access_types(dut):
         expected.update(model.values)
         await check_registers(master, expected, f"pattern {pattern:#x}")
 
-    for offset in (0x01C, 0x034, 0x074, 0x0E4, 0x100, 0x7FC, 0xFFC):
+    for offset in (0x01C, 0x038, 0x074, 0x0E4, 0x100, 0x7FC, 0xFFC):
         await write(master, offset, 0xFFFFFFFF)
         assert await read(master, offset) == 0, f"unmapped {offset:#x} reads nonzero"
 
@@ -412,6 +413,7 @@ async def regs_side_outputs(dut):
     await write(master, REGISTERS["METRIC_THR"][0], 0xBEEF)
     await write(master, REGISTERS["ERASE_THR"][0], 0x2345)
     await write(master, REGISTERS["NORM_TARGET"][0], 17)
+    await write(master, REGISTERS["SHADOW_MARGIN"][0], 0xFFFF_F0A5)
     await write(master, REGISTERS["HIGH_BASE_LO"][0], 0x8765_4321)
     await write(master, REGISTERS["HIGH_BASE_HI"][0], 0xAB)
     await write(master, REGISTERS["LOW_BASE_LO"][0], 0x0000_1040)
@@ -422,6 +424,7 @@ async def regs_side_outputs(dut):
     assert int(dut.o_metric_thr.value) == 0xBEEF
     assert int(dut.o_erase_thr.value) == 0x2345
     assert int(dut.o_norm_target.value) == 17
+    assert int(dut.o_shadow_margin.value) == 0x0A5, "SHADOW_MARGIN keeps bits 11:0"
     ring_base = int(dut.o_ring_base.value)
     assert ring_base & (2**40 - 1) == 0xAB_8765_4300
     assert ring_base >> 40 == 0x1040
@@ -625,7 +628,7 @@ async def regs_same_cycle_updates(dut):
     dut.i_bank_state.value = 0
 
     await raw_write(dut, REGISTERS["METRIC_THR"][0] + 2, 0xAB77, strb=0b0001)
-    assert await raw_read(dut, REGISTERS["METRIC_THR"][0] + 3) == 0x177, "address bits 1:0 are ignored"
+    assert await raw_read(dut, REGISTERS["METRIC_THR"][0] + 3) == 0x277, "address bits 1:0 are ignored"
 
 
 @cocotb.test()

@@ -46,15 +46,17 @@ def parse_entry(word):
             "scramble": (word >> 24) & 3, "e": (word >> 32) & 0xFFFF, "n": (word >> 48) & 0xFFFF}
 
 
-def make_job(mode="PDCCH", list_log2=3, rntis=(0x1234,), scrambles=((41, 0),), cand_count=0, metric_thr=384,
-             erase_thr=1, norm_target=8, pbch_first_cce=0, pbch_l_max=8, pbch_n_id_cell=0, pbch_ssb_index=0):
+def make_job(mode="PDCCH", list_log2=3, rntis=(0x1234,), scrambles=((41, 0),), cand_count=0, metric_thr=512,
+             erase_thr=1, norm_target=8, shadow_margin=64, pbch_first_cce=0, pbch_l_max=8, pbch_n_id_cell=0,
+             pbch_ssb_index=0):
     scrambles = list(scrambles) + [(0, 0)] * (4 - len(scrambles))
     rnti_list = list(rntis) + [0] * (8 - len(rntis))
     job = {"mode": MODE_CODE[mode], "list_log2": list_log2, "rnti_count": len(rntis), "rnti": rnti_list,
            "scramble": sum(((n_id << 16) | n_rnti) << (32 * s) for s, (n_id, n_rnti) in enumerate(scrambles)),
            "cand_count": 1 if mode == "PBCH" else cand_count, "pbch_first_cce": pbch_first_cce,
            "pbch_l_max": pbch_l_max, "pbch_n_id_cell": pbch_n_id_cell, "pbch_ssb_index": pbch_ssb_index,
-           "metric_thr": metric_thr, "erase_thr": erase_thr, "norm_target": norm_target}
+           "metric_thr": metric_thr, "erase_thr": erase_thr, "norm_target": norm_target,
+           "shadow_margin": shadow_margin}
     job["scramble_pairs"] = scrambles
     job["rnti_values"] = list(rntis)
     return job
@@ -71,6 +73,15 @@ def dci_llrs(rng, payload, rnti, e, n_id, n_rnti=0, n=None, amp=40, noise=30):
     tx = bits ^ sequence
     llr = (1 - 2 * tx) * amp + rng.integers(-noise, noise + 1, e)
     return np.clip(llr, -128, 127)
+
+
+def near_rnti_llrs(payload, rnti_sent, rnti_near, e, n, n_id, strong=100, weak=12):
+    """Port LLRs of one DCI candidate that favour rnti_sent only slightly over rnti_near."""
+    _, sent = encode_dci(np.asarray(payload), rnti_sent, e, n=n)
+    _, near = encode_dci(np.asarray(payload), rnti_near, e, n=n)
+    magnitude = np.where(sent == near, strong, weak)
+    sequence = gold_sequence(pdcch_c_init(0, n_id), e)
+    return (1 - 2 * (sent ^ sequence)) * magnitude
 
 
 def place(bank, first_cce, llrs):
@@ -128,7 +139,8 @@ def model_attempt(bank, cces, job, word):
         return record, None
 
     gate = (job["metric_thr"] * e_res) >> 8
-    out = decode(chan, code, Attempt(list_size=1 << job["list_log2"], rnti=rntis, gate=gate)).frame(0)
+    att = Attempt(list_size=1 << job["list_log2"], rnti=rntis, gate=gate, shadow_margin=job["shadow_margin"])
+    out = decode(chan, code, att).frame(0)
     record.update(status=out["status"], multi=int(out["multi"]), shadowed=int(out["shadowed"]), path=out["path"],
                   rnti=out["rnti_idx"], leaves=out["leaves"], metric=out["abs_metric"], decoded=True)
     hit = None
@@ -640,6 +652,27 @@ async def test_abort(dut):
     # an abort in the first cycle of the job skips everything
     result = await harness.run_job(job, abort_at=0)
     check_job(result, [skipped()] * len(words), want_hits, job_status=JOB_ABORTED)
+
+
+@cocotb.test()
+async def test_shadow_margin(dut):
+    """The job's SHADOW_MARGIN reaches the core: a near RNTI with a small gap is shadowed at 0 and a hit at 64."""
+    harness = Harness(dut)
+    await harness.reset()
+    rng = np.random.default_rng(71)
+    sent_rnti, near_rnti = 0x5A5A, 0x5A5A ^ 0x8000
+    bank = np.zeros((CCES, CCE_LLRS), dtype=np.int64)
+    place(bank, 0, near_rnti_llrs(random_payload(rng, 40), sent_rnti, near_rnti, 128, 128, 41))
+    words = [entry_word(0, 1, 40, e=128, n=128)]
+    await harness.load_bank(5, bank)
+    await harness.write_entries(words)
+    for margin, status in ((0, "NO_HIT"), (64, "HIT")):
+        job = make_job(rntis=(near_rnti,), shadow_margin=margin, cand_count=1)
+        want_records, want_hits = expected_job(bank, CCES, job, words)
+        assert want_records[0]["status"] == STATUS[status], f"stimulus at margin {margin}: {want_records[0]}"
+        assert want_records[0]["shadowed"] == int(margin == 0)
+        result = await harness.run_job(job)
+        check_job(result, want_records, want_hits)
 
 
 @cocotb.test()

@@ -101,6 +101,7 @@ class _Decoder:
         self.offset = np.zeros(b, dtype=np.int64)
 
         self.crc = code.mode in (MODE_PDCCH, MODE_PBCH)
+        self.unmasked_bits = 24 if code.mode == MODE_PBCH else 8
         ones_prefix = code.mode == MODE_PDCCH
         self.syndrome = np.full((b, l), syndrome_seed(code.a, ones_prefix), dtype=np.int64)
         if code.mode == MODE_PBCH:
@@ -248,7 +249,7 @@ class _Decoder:
         k = index - code.a
         expected = (self.syndrome >> (23 - k)) & 1
         mismatch = (bit ^ expected).astype(bool)
-        if k < 8:
+        if k < self.unmasked_bits:
             self.failed |= mismatch
             self.unmasked_ok &= ~mismatch
             self.alive = np.where(mismatch, 0, self.alive)
