@@ -22,7 +22,7 @@ VERIBLE_FLAGS := --column_limit=120
 ELAB_DIR := build/elab
 PYTEST_FLAGS ?= -n auto
 
-.PHONY: all lint lint-verilator lint-slang elab test format format-check tables accuracy false-detection
+.PHONY: all lint lint-verilator lint-slang elab test formal format format-check tables accuracy false-detection
 
 all: lint elab test
 
@@ -77,6 +77,21 @@ elab:
 
 test:
 	$(PYTHON) -m pytest $(PYTEST_FLAGS) dv/tests
+
+# Proofs at small sizes; sby fails on a counterexample and on an undecided or timed-out task
+FORMAL_DIR := build/formal
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@failed=""; \
+	for job in $(FORMAL_JOBS); do \
+	  echo "sby $$job"; \
+	  (cd dv/formal && sby -f --prefix ../../$(FORMAL_DIR)/$$job $$job.sby) > $(FORMAL_DIR)/$$job.log 2>&1 \
+	    || failed="$$failed $$job"; \
+	  grep -E "summary|DONE" $(FORMAL_DIR)/$$job.log | tail -n 8; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "formal failed:$$failed"; exit 1; fi
 
 format:
 	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(SV_SOURCES)

@@ -425,7 +425,7 @@ unchanged. The other fields of the same register still take their new value.
    * - 0x034
      - SHADOW_MARGIN
      - RW
-     - 64
+     - 16
      - [11:0] path metric margin of the shadow rule
    * - 0x040
      - HIGH_BASE_LO

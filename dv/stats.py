@@ -17,7 +17,7 @@ from kal_model.stimulus import float_recover  # noqa: E402
 
 CCE_LLRS = 108
 METRIC_THR = 512
-SHADOW_MARGIN = 64
+SHADOW_MARGIN = 16
 ERASE_THR = 1
 NORM_TARGET = 8
 PORT_SCALE = 24.0  # port LLR per unit of received amplitude
@@ -353,7 +353,7 @@ def main():
     runs[1].add_argument("--seed", type=int, default=2)
     runs[1].add_argument("--categories", default=",".join(CATEGORIES))
     runs[1].add_argument("--print-limit", type=int, default=1000000)
-    runs[1].add_argument("--near-bits", type=int, default=3, help="near RNTIs differ in these low bits, 0 for one bit anywhere")
+    runs[1].add_argument("--near-bits", type=int, default=4, help="near RNTIs differ in these low bits, 0 for one bit anywhere")
     for run in runs:
         run.add_argument("--jobs", type=int, default=4)
         run.add_argument("--metric-thr", type=int, default=METRIC_THR)

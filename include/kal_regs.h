@@ -68,7 +68,7 @@
 #define KAL_METRIC_THR_RESET     512u
 #define KAL_ERASE_THR_RESET      1u
 #define KAL_NORM_TARGET_RESET    8u
-#define KAL_SHADOW_MARGIN_RESET  64u
+#define KAL_SHADOW_MARGIN_RESET  16u
 #define KAL_RING_SIZE_RESET      4u
 #define KAL_RING_SIZE_MIN        1u
 #define KAL_RING_SIZE_MAX        12u

@@ -127,7 +127,7 @@ package kal_regs_pkg;
   localparam logic [METRIC_FIELD_W-1:0] METRIC_THR_RESET = 16'd512;
   localparam logic [ERASE_THR_W-1:0] ERASE_THR_RESET = 14'd1;
   localparam logic [NORM_TARGET_W-1:0] NORM_TARGET_RESET = 5'd8;
-  localparam logic [SHADOW_MARGIN_W-1:0] SHADOW_MARGIN_RESET = 12'd64;
+  localparam logic [SHADOW_MARGIN_W-1:0] SHADOW_MARGIN_RESET = 12'd16;
   localparam logic [SIZE_W-1:0] RING_SIZE_RESET = 4'd4;
   localparam int unsigned RING_SIZE_MIN = 1;
   localparam int unsigned RING_SIZE_MAX = 12;

@@ -26,7 +26,7 @@ REGISTERS = {
     "METRIC_THR": (0x028, RW, 512, 0xFFFF, None),
     "ERASE_THR": (0x02C, RW, 1, 0x3FFF, None),
     "NORM_TARGET": (0x030, RW, 8, 0x1F, (1, 31)),
-    "SHADOW_MARGIN": (0x034, RW, 64, 0xFFF, None),
+    "SHADOW_MARGIN": (0x034, RW, 16, 0xFFF, None),
     "HIGH_BASE_LO": (0x040, RW, 0, 0xFFFFFFC0, None),
     "HIGH_BASE_HI": (0x044, RW, 0, 0xFF, None),
     "HIGH_SIZE": (0x048, RW, 4, 0xF, (1, 12)),

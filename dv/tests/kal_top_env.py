@@ -1,0 +1,326 @@
+import logging
+import random
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
+                           AxiStreamSource)
+
+from kal_model import job as J
+
+REPO = Path(__file__).resolve().parents[2]
+HEADER = REPO / "include" / "kal_regs.h"
+CLOCK_NS = 10
+MEM_BITS = 22
+MEM_HIGH = 0x5A_0000_0000  # bits 39:22 of every address, so a dropped high bit shows
+
+
+def read_header(path=HEADER):
+    """Object-like #define values of the register header, evaluated in order."""
+    values = {}
+    for name, body in re.findall(r"^#define\s+KAL_(\w+)\s+(.+?)\s*$", path.read_text(), re.M):
+        if "(" in name:
+            continue
+        expression = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", body)
+        expression = re.sub(r"\bKAL_(\w+)\b", lambda m: str(values[m.group(1)]), expression)
+        try:
+            values[name] = int(eval(expression, {"__builtins__": {}}))
+        except (SyntaxError, NameError, KeyError):
+            continue
+    return values
+
+
+REGS = read_header()
+RING_REG = {0: "HIGH", 1: "LOW"}
+
+
+def pause_pattern(rng, busy):
+    """Pause generator that holds its channel off for a fraction `busy` of the cycles."""
+    while True:
+        yield rng.random() < busy
+
+
+class TopEnv:
+
+    def __init__(self, dut, seed=1, backpressure=0.0, watchdog_cycles=2_000_000):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.backpressure = backpressure
+        self.watchdog_cycles = watchdog_cycles
+        self.cycle = 0
+        self.next_free = 0x1000
+        self.producer = {0: 0, 1: 0}
+        self.ring_base = {}
+        self.ring_size = {}
+        self.write_log = []  # (cycle, address, bytes) per written beat
+        self.read_log = []
+        self.irq_rises = 0
+        self.tick_count = 0
+        self.mismatches = []
+        self.uci_frames = []
+        self.reset_cycles = 0
+
+    # SET-UP
+
+    async def start(self, reset_cycles=5):
+        dut = self.dut
+        # reset and tick take effect before the first edge, because the model starts from random state
+        dut.rst_n.value = Immediate(0)
+        dut.i_slot_tick.value = Immediate(0)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
+                          size=1 << MEM_BITS)
+        self.llr = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_llr"), dut.clk, dut.rst_n,
+                                   reset_active_level=False)
+        self.uci = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_uci"), dut.clk, dut.rst_n,
+                                 reset_active_level=False)
+        for log in (self.axil.write_if.log, self.axil.read_if.log, self.ram.write_if.log, self.ram.read_if.log,
+                    self.llr.log, self.uci.log):
+            log.setLevel(logging.WARNING)
+        self.ram.mem[:] = b"\xa5" * (1 << MEM_BITS)
+        self._hook_ram()
+        if self.backpressure:
+            self.set_backpressure(self.backpressure)
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._uci_monitor())
+        await ClockCycles(dut.clk, reset_cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def set_backpressure(self, busy):
+        rng = random.Random(self.rng.random())
+        ram = self.ram
+        axil = self.axil
+        for channel in (ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
+                        ram.read_if.ar_channel, ram.read_if.r_channel, self.llr, self.uci,
+                        axil.write_if.aw_channel, axil.write_if.w_channel, axil.write_if.b_channel,
+                        axil.read_if.ar_channel, axil.read_if.r_channel):
+            channel.set_pause_generator(pause_pattern(random.Random(rng.random()), busy) if busy else None)
+            if not busy:
+                channel.pause = False
+
+    def _hook_ram(self):
+        env = self
+        write_if, read_if = self.ram.write_if, self.ram.read_if
+        plain_write, plain_read = write_if._write, read_if._read
+
+        async def logged_write(address, data):
+            env.write_log.append((env.cycle, address, len(data)))
+            if address >> MEM_BITS != MEM_HIGH >> MEM_BITS:
+                env.mismatches.append(f"write outside memory at 0x{address:x}")
+            await plain_write(address, data)
+
+        async def logged_read(address, length):
+            env.read_log.append((env.cycle, address, length))
+            if address >> MEM_BITS != MEM_HIGH >> MEM_BITS:
+                env.mismatches.append(f"read outside memory at 0x{address:x}")
+            return await plain_read(address, length)
+
+        write_if._write = logged_write
+        read_if._read = logged_read
+
+    async def _monitor(self):
+        """Cycle count, watchdog, reset levels, interrupt edges and AXI manager burst rules, in one coroutine."""
+        dut = self.dut
+        fixed = {"size": 3, "burst": 1, "lock": 0, "cache": 0b0011, "prot": 0b010, "qos": 0, "id": 0}
+        reset_outputs = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+                         "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+                         "s_axis_llr_tready", "m_axis_uci_tvalid", "o_irq"]
+        previous_irq = 0
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if self.cycle >= self.watchdog_cycles:
+                raise AssertionError(f"watchdog: test still running after {self.cycle} cycles")
+            await ReadOnly()
+            if not dut.rst_n.value:
+                self.reset_cycles += 1
+                for name in reset_outputs:
+                    value = getattr(dut, name).value
+                    if not value.is_resolvable or int(value) != 0:
+                        self.mismatches.append(f"{name} is {value} in reset at cycle {self.cycle}")
+                continue
+
+            irq = dut.o_irq.value
+            level = int(irq) if irq.is_resolvable else 0
+            if level and not previous_irq:
+                self.irq_rises += 1
+            previous_irq = level
+
+            for channel in ("aw", "ar"):
+                if not (getattr(dut, f"m_axi_{channel}valid").value and getattr(dut, f"m_axi_{channel}ready").value):
+                    continue
+                address = int(getattr(dut, f"m_axi_{channel}addr").value)
+                beats = int(getattr(dut, f"m_axi_{channel}len").value) + 1
+                problems = [f"{channel}{name} {int(getattr(dut, f'm_axi_{channel}{name}').value)}"
+                            for name, value in fixed.items()
+                            if int(getattr(dut, f"m_axi_{channel}{name}").value) != value]
+                if address & 7:
+                    problems.append(f"{channel}addr 0x{address:x} not 8-byte aligned")
+                if beats > 16:
+                    problems.append(f"{channel}len {beats - 1}")
+                if (address & 0xFFF) + 8 * beats > 0x1000:
+                    problems.append(f"{channel} burst at 0x{address:x} of {beats} beats crosses 4 KB")
+                for problem in problems:
+                    self.mismatches.append(f"AXI manager at cycle {self.cycle}: {problem}")
+            if dut.m_axi_wvalid.value and dut.m_axi_wready.value and int(dut.m_axi_wstrb.value) != 0xFF:
+                self.mismatches.append(f"AXI manager at cycle {self.cycle}: wstrb {int(dut.m_axi_wstrb.value):x}")
+
+    async def _uci_monitor(self):
+        while True:
+            frame = await self.uci.recv(compact=False)
+            self.uci_frames.append(frame)
+
+    async def reset(self, cycles=4):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.producer = {0: 0, 1: 0}
+        self.ring_base, self.ring_size = {}, {}
+
+    # REGISTERS
+
+    def offset(self, name):
+        return name if isinstance(name, int) else REGS[name]
+
+    async def write(self, name, value):
+        await self.axil.write_dword(self.offset(name), value)
+
+    async def read(self, name):
+        return await self.axil.read_dword(self.offset(name))
+
+    async def configure(self, metric_thr=None, erase_thr=None, norm_target=None, deadline=None, wait=None,
+                        shadow_margin=None):
+        for name, value in (("METRIC_THR", metric_thr), ("ERASE_THR", erase_thr), ("NORM_TARGET", norm_target),
+                            ("DEADLINE_TICKS", deadline), ("WAIT_TICKS", wait), ("SHADOW_MARGIN", shadow_margin)):
+            if value is not None:
+                await self.write(name, value)
+
+    # MEMORY
+
+    def alloc(self, size, align=64):
+        address = (self.next_free + align - 1) // align * align
+        self.next_free = address + size
+        assert self.next_free < 1 << MEM_BITS, "test memory exhausted"
+        return MEM_HIGH | address
+
+    def poke(self, address, data):
+        self.ram.write(address % (1 << MEM_BITS), bytes(data))
+
+    def peek(self, address, length):
+        return bytes(self.ram.read(address % (1 << MEM_BITS), length))
+
+    async def setup_rings(self, high_size=4, low_size=4):
+        for ring, size in ((0, high_size), (1, low_size)):
+            base = self.alloc(J.DESC_BYTES << size, align=64)
+            prefix = RING_REG[ring]
+            await self.write(f"{prefix}_BASE_LO", base & 0xFFFFFFFF)
+            await self.write(f"{prefix}_BASE_HI", base >> 32)
+            await self.write(f"{prefix}_SIZE", size)
+            self.ring_base[ring], self.ring_size[ring] = base, size
+            self.producer[ring] = 0
+
+    async def enable(self):
+        await self.write("CTRL", REGS["CTRL_ENABLE"])
+
+    def result_slot(self, attempts=J.CAND_MAX):
+        size = J.HEADER_BYTES + attempts * (J.ATTEMPT_BYTES + J.HIT_BYTES)
+        return self.alloc(size + 64)
+
+    def place(self, data, align=8):
+        address = self.alloc(max(len(data), 8), align=align)
+        self.poke(address, data)
+        return address
+
+    async def post(self, ring, raw_desc, publish=True):
+        """Writes a descriptor at the ring's producer index and advances PRODUCER."""
+        index = self.producer[ring]
+        self.poke(self.ring_base[ring] + J.DESC_BYTES * index, raw_desc)
+        self.producer[ring] = (index + 1) % (1 << self.ring_size[ring])
+        if publish:
+            await self.write(f"{RING_REG[ring]}_PRODUCER", self.producer[ring])
+        return index
+
+    async def publish(self, ring):
+        await self.write(f"{RING_REG[ring]}_PRODUCER", self.producer[ring])
+
+    async def consumer(self, ring):
+        return await self.read(f"{RING_REG[ring]}_CONSUMER")
+
+    async def wait_consumer(self, ring, value, timeout=400_000, poll=64):
+        start = self.cycle
+        while (await self.consumer(ring)) != value:
+            if self.cycle - start > timeout:
+                raise AssertionError(f"ring {ring}: CONSUMER not at {value} after {timeout} cycles")
+            await ClockCycles(self.dut.clk, poll)
+
+    async def wait_idle(self, timeout=400_000, poll=64):
+        start = self.cycle
+        while (await self.read("STATUS")) & REGS["STATUS_BUSY"]:
+            if self.cycle - start > timeout:
+                raise AssertionError(f"STATUS.BUSY still set after {timeout} cycles")
+            await ClockCycles(self.dut.clk, poll)
+
+    # STREAMS AND TICKS
+
+    def llr_frame(self, packet, junk_user=True):
+        data = bytearray()
+        keep = []
+        tuser = []
+        for beat, (word, mask) in enumerate(packet.beat_words()):
+            data += word.to_bytes(8, "little")
+            keep += [(mask >> i) & 1 for i in range(8)]
+            # tuser is sampled on the first beat only
+            user = packet.slot if beat == 0 or not junk_user else self.rng.randrange(1 << 16)
+            tuser += [user] * 8
+        return AxiStreamFrame(tdata=bytes(data), tkeep=keep, tuser=tuser)
+
+    async def send(self, packet, wait=True):
+        await self.llr.send(self.llr_frame(packet))
+        if wait:
+            await self.llr.wait()
+
+    async def wait_llr_done(self):
+        await self.llr.wait()
+
+    async def tick(self, count=1, gap=3):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+            self.dut.i_slot_tick.value = 1
+            await FallingEdge(self.dut.clk)
+            self.dut.i_slot_tick.value = 0
+            self.tick_count += 1
+            if gap:
+                await ClockCycles(self.dut.clk, gap)
+
+    # RESULTS
+
+    def read_result(self, address):
+        header = self.peek(address, J.HEADER_BYTES)
+        return self.peek(address, J.record_length(header))
+
+    def check(self, expected, address, label):
+        """Compares one result record with the model and records every difference."""
+        got = self.read_result(address)
+        diffs = J.compare_result(expected, got)
+        length = len(expected.pack())
+        tail = self.peek(address + length, 16)
+        if tail != b"\xa5" * 16:
+            diffs.append(f"bytes written past the record end: {tail.hex()}")
+        for diff in diffs:
+            self.mismatches.append(f"{label}: {diff}")
+        return got
+
+    def finish(self):
+        assert not self.mismatches, "\n".join(self.mismatches[:40])
+
+    def writes_after(self, cycle):
+        return [entry for entry in self.write_log if entry[0] > cycle]
