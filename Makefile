@@ -111,3 +111,4 @@ false-detection:
 
 include syn/unit.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk

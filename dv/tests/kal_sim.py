@@ -15,11 +15,20 @@ from cocotb_tools.runner import get_runner
 REPO = Path(__file__).resolve().parents[2]
 TESTS_DIR = REPO / "dv" / "tests"
 MODEL_DIR = REPO / "dv" / "model"
-SIM_ROOT = REPO / "build" / "sim"
 MACRO_MODELS = sorted((REPO / "dv" / "sim_models").glob("RM_IHPSG13_*.sv"))
 
 # Random initial state needs --x-initial unique; the plusarg picks the seed at run time.
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# Coverage builds go to their own tree, so they never replace the plain models, and each run writes coverage.dat.
+COVERAGE = os.environ.get("KAL_COVERAGE", "0") not in ("", "0")
+COVERAGE_CONFIG = REPO / "dv" / "coverage" / "coverage.vlt"
+COVER_DIR = REPO / "dv" / "coverage" / "bind"
+if COVERAGE:
+    SIM_ROOT = REPO / "build" / "coverage"
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+else:
+    SIM_ROOT = REPO / "build" / "sim"
 TIMESCALE = ("1ns", "1ps")
 
 # The simulator inherits this process's sys.path as its PYTHONPATH.
@@ -82,6 +91,9 @@ def build(name, top, filelists=(), sources=(), parameters=None, defines=None, bu
     for filelist in filelists:
         all_sources += [s for s in read_filelist(filelist) if s not in all_sources]
     all_sources += [Path(s).resolve() for s in sources if Path(s).resolve() not in all_sources]
+    if COVERAGE:
+        binds = [c for s in all_sources if (c := COVER_DIR / f"{s.stem}_cover.sv").exists()]
+        all_sources = [COVERAGE_CONFIG] + all_sources + binds
     args = BUILD_ARGS + list(build_args)
 
     key = _build_key(top, all_sources, parameters, defines, args)

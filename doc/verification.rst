@@ -1,0 +1,530 @@
+Verification plan
+=================
+
+We verify Kalmia-SCL against one transaction-level reference model, the Python
+package ``kal_model`` under ``dv/model``. It is written from the interface
+specification and the architecture and is bit exact in the decoder's number
+formats. The RTL tests are cocotb tests on Verilator, driven by pytest, with
+assertions on (``--assert``) and a random initial state (``--x-initial
+unique`` with a fixed seed per run). Every expected
+value comes from the model, from py3gpp, or from a small reference written in
+the test from the specification. No expected value is read back from the
+design.
+
+A test is named here as file and cocotb test, for example
+``test_list.py::two_rntis_on_two_paths``. pytest runs each file's cocotb tests
+from one node per build configuration, and the top-level tests from one node
+per test (``test_top.py::test_kal_top[corners]``).
+
+Reference model and peers
+-------------------------
+
+The model follows the block from the port LLRs to the result records:
+
+- ``construction``: code length, frozen set, PC bits, leaf classes and CRC
+  order of 3GPP TS 38.212 clauses 5.3.1 and 5.4.1.
+- ``frontend``: port saturation, per-candidate normalization, erasure,
+  descrambling and rate recovery.
+- ``scl``: the fixed-point CA-SCL decoder with the leaf, sort, CRC, gate,
+  shadow and early-stop rules, with an optional per-leaf trace of the list.
+- ``job`` and ``job_stim``: descriptors, candidate lists, banks, deduplication,
+  result records and whole slots of stimulus.
+- ``encoder`` and ``crc``: UCI CRC, PC bits, polar encoding, rate matching and
+  the channel interleaver.
+- ``float_scl``: a floating-point CA-SCL decoder, the peer of the accuracy
+  target.
+
+py3gpp is the independent peer. ``test_model_peers.py`` and
+``test_tables.py`` check the model and the generated tables against it: the
+reliability sequence, sub-block interleaver, CRC polynomials and interleaver,
+Gold sequence, rate matching in all three modes, polar encoding, PBCH through
+``nrBCH`` and ``nrBCHDecode``, and the floating-point decoder against
+``nrPolarDecode`` at list size 1. ``test_model_scl.py`` checks the fixed-point
+rules by hand-worked cases (normalization, saturation, repetition order, the
+nonzero count, near RNTIs, the gate). ``test_job_model.py`` checks the job
+model against the register header and py3gpp.
+
+Unit tests
+----------
+
+Only the hardest units have a testbench of their own. The harness tops
+``kal_srch_tb`` and ``kal_enc_tb`` sit in ``dv/tb``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 46 20
+
+   * - File
+     - Top
+     - Checks
+     - Fixed seeds
+   * - test_regs.py
+     - kal_regs
+     - Access types, random writes with strobes against a register model,
+       interrupt causes and W1C, saturating counters, same-cycle updates,
+       slot timers, abort handshake, reset alone, in mid-traffic and an access
+       in the first cycle after reset.
+     - 7
+   * - test_ram_wrappers.py
+     - kal_ram_1p, kal_ram_2p, kal_regarray
+     - Read latency and write masks of the RAM wrappers and the register
+       array.
+     - simulator seed
+   * - test_jobq.py
+     - kal_jobq
+     - Every mode, every job-level malformed check, 4 KB and 16-beat splits,
+       read errors on each descriptor beat and on job reads, result write
+       errors, stale slot, deadline, abort of running and waiting jobs, UCI
+       stall, random AXI4 backpressure, reset.
+     - 1 to 14
+   * - test_llr_in.py
+     - kal_llr_in
+     - Read-out normalization against the model, erasure and all-zero
+       verdicts, bank selection by slot, overflow and short packets, read at
+       tlast, read abort, reset.
+     - 21 to 27
+   * - test_rrec.py
+     - kal_rrec
+     - Repetition combining, puncturing, shortening, PBCH descrambling, random
+       codes, the nonzero count, spare-buffer isolation, abort and reset.
+     - 11 to 18
+   * - test_cons.py
+     - kal_cons
+     - Frozen mask, PC positions, leaf classes and CRC order against a
+       reference on py3gpp tables, and the double buffer.
+     - 0xC0115, 0x5EED
+   * - test_tree.py
+     - kal_tree (L 8 and N 512, L 2 and N 64)
+     - Full SC schedules at N = 32 to 512 with random pointers, back-to-back
+       ops, chunk order, saturation and minus zero, reset.
+     - per build
+   * - test_leaf.py
+     - kal_leaf
+     - Directed leaf metrics and random leaves back to back.
+     - 0x1EAF
+   * - test_sort.py
+     - kal_sort (L 8 and 4)
+     - Directed ties and invalid extensions, random leaves back to back and
+       with gaps, flush of leaves in flight, reset in traffic.
+     - 0x5047, 0x50A1, 0xF105, 0x4E5E
+   * - test_list.py
+     - kal_list (L 8 and N 512, L 4 and N 32)
+     - Random attempts of every mode and list size, failed path with another
+       RNTI, two RNTIs on two paths, near-RNTI shadow, PBCH seed, early stop
+       and gate, metric and offset saturation, reset.
+     - 0x4C15, 12, simulator seed 1
+   * - test_core_smoke.py
+     - kal_core
+     - Clean PDCCH at N = 32 and 512 at every list size, NOCRC at N = 32,
+       wrong RNTI, gate stop, abort at any point, reset mid-attempt.
+     - 0xC0DE, 0x4B, 0xBAD, 0x6A7E, 0xAB0, 0x5E7, 0xAB1, 0x401
+   * - test_core.py
+     - kal_core
+     - Bit-exact regression against the model's per-leaf trace and result
+       (clean and noisy frames over N and L, noise only, near and two RNTIs,
+       ties, saturation, NOCRC K = 1 to 4, PBCH), abort at seven points, and
+       latency.
+     - 0xC0DE, 0xAB0, 0x1A7
+   * - test_srch.py
+     - kal_srch_tb
+     - Candidate walk field by field, short packet, nested dedup in both
+       orders, 48 hits, hidden preparation, deadline mid-decode and
+       mid-prepare, abort, PBCH.
+     - 11 to 61
+   * - test_enc.py
+     - kal_enc_tb
+     - Every CRC and PC case and rate-matching class, random jobs, back to
+       back, a long stall, reset alone and mid-packet, abort, throughput.
+     - 1 to 9, 0x5C1
+
+Top-level tests
+---------------
+
+``test_top.py`` drives ``kal_top`` through cocotbext-axi on every port, with
+a scoreboard that checks each result record against the job model once every
+job has retired.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - pdcch_mix
+     - Bit-exact PDCCH over every mode and list size, a short packet, the
+       low ring, 48 hits.
+     - 11, 12
+   * - pdcch_random
+     - Bit-exact random slots, several hundred attempts.
+     - 21
+   * - k_above_resolved_e
+     - An AL1 candidate with K above its resolved E is MALFORMED after a full
+       candidate list.
+     - 11
+   * - attempt_malformed_al_code
+     - AL_CODE 5 to 7 give attempt-level MALFORMED, and the queue continues.
+     - 15
+   * - pbch_round_trip
+     - PBCH through py3gpp ``nrBCH``, payload descrambling and de-interleaving.
+     - 31
+   * - backpressure
+     - Random stalls on the AXI4 manager, AXI4-Lite and LLR stream, bit-exact.
+     - 45
+   * - uci_stall
+     - UCI consumer stalled across a PDCCH job, UCI packet bits.
+     - 41, 42
+   * - corners
+     - Repetition with half the copies erased, nested AL16 and AL8 in both
+       orders, two RNTIs on two paths.
+     - 51
+   * - slots_ahead_and_loss
+     - Jobs posted one and two slots ahead, a lost packet, the packet-loss
+       cascade, WAIT_TICKS.
+     - 61
+   * - deadline_mid_leaf
+     - Slot tick in mid-leaf, SKIPPED attempts after the tick.
+     - 71
+   * - abort_waiting
+     - Abort with a fetched waiting job, no write after ENABLE reads 0.
+     - 81
+   * - reset_cases
+     - Reset alone, mid LLR packet and mid AXI burst, access in the first
+       cycle after reset, random initial state.
+     - 91
+   * - latency
+     - Largest attempt and noise-only averages at N = 512, L = 8.
+     - 101
+   * - capacity
+     - 48 attempts at N = 512, L = 8 and eight RNTIs after the last LLR beat.
+     - 102
+
+Requirement targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Target
+     - Limit
+     - Measured by
+   * - Bit exactness
+     - RTL equals the model on several hundred attempts over every mode and
+       list size
+     - test_top.py pdcch_mix, pdcch_random, backpressure, pbch_round_trip,
+       and test_core.py::core_regression per leaf
+   * - Capacity
+     - 67,200 cycles after the last LLR beat
+     - test_top.py::test_kal_top[capacity]
+   * - Latency
+     - 1,200 cycles per attempt
+     - test_top.py::test_kal_top[latency], test_core.py::core_latency
+   * - Noise-only average
+     - 600 cycles at A = 40 and A = 140
+     - test_top.py::test_kal_top[latency], test_core.py::core_latency
+   * - Accuracy
+     - 0.3 dB from floating-point CA-SCL, 0.5 dB with a quarter of the CCEs
+       erased
+     - ``make accuracy`` on the model
+   * - False detection
+     - one pass in 50,000 attempts per category
+     - ``make false-detection`` on the model
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Tests
+     - Cover point
+   * - Repetition with half the copies erased
+     - test_top.py::corners
+     - rrec_repeat_half_erased
+   * - One DCI at nested AL16 and AL8
+     - test_srch.py::test_dedup_nested_al8_first and
+       ::test_dedup_nested_al16_first, test_top.py::corners,
+       test_job_model.py::test_dedup_of_nested_candidates_in_both_orders
+     - srch_duplicate
+   * - Slot tick in mid-leaf
+     - test_top.py::deadline_mid_leaf, test_srch.py::test_deadline_mid_decode
+     - dec_abort_mid_leaf, srch_deadline_while_decoding
+   * - Two RNTIs on different paths of one list
+     - test_list.py::two_rntis_on_two_paths, test_core.py::core_regression,
+       test_top.py::corners
+     - list_two_rntis_two_paths, core_multi_hit
+   * - N = 32 with one non-frozen leaf
+     - test_core_smoke.py::nocrc_single_leaf, test_core.py::core_regression.
+       No top-level mode reaches it (R7).
+     - core_n32_one_info_leaf
+
+Review findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - ID
+     - Covered by
+   * - R1
+     - test_top.py::latency and test_core.py::core_latency (noise-only average
+       at A = 40 and 140), test_core_smoke.py::gate_stops_noisy_attempt,
+       test_model_scl.py::test_gate_stop_never_changes_outcome
+   * - R2
+     - test_sort.py (ties, invalid extensions, L of 8 and 4 builds with list
+       sizes 2, 4 and 8). The 96 MHz timing of kal_sort comes from
+       ``make synth-unit TOP=kal_sort``, outside CI.
+   * - R3
+     - test_top.py::pbch_round_trip, test_srch.py::test_pbch,
+       test_list.py::pbch_seed_zero
+   * - R4
+     - test_top.py::slots_ahead_and_loss and ::capacity,
+       test_jobq.py::jobq_stale_slot, test_regs.py::regs_slot_timers
+   * - R5
+     - test_top.py::slots_ahead_and_loss, test_llr_in.py::bank_selection
+   * - R6
+     - test_top.py::uci_stall, test_jobq.py::jobq_uci_stall,
+       test_enc.py::long_stall
+   * - R7
+     - test_core_smoke.py::nocrc_single_leaf, test_core.py::core_regression.
+       The top-level gap stays in the known-issues list.
+   * - R8
+     - test_jobq.py::jobq_fetch_error_each_beat. A top-level test with a read
+       error on each descriptor beat is not yet covered.
+   * - R9
+     - test_enc.py::pc_bits (E = K + 3), test_jobq.py::jobq_malformed (E below
+       K + n_PC)
+   * - R10
+     - test_srch.py::test_48_hits, test_top.py::capacity
+   * - R11
+     - test_srch.py dedup tests in both orders, test_top.py::corners
+   * - R12
+     - test_list.py::failed_path_with_other_rnti, test_top.py::corners
+   * - R13
+     - test_top.py::pdcch_random and ::pdcch_mix, test_core.py::core_regression
+       (per-leaf trace at several K)
+   * - R14
+     - test_top.py::latency, test_core.py::core_latency at A = 140
+   * - R15
+     - ``make synth``, outside CI
+   * - R16
+     - ``make synth`` timing of kal_llr_in with the macro's Liberty model,
+       outside CI. test_ram_wrappers.py::ram_1p_latency_and_mask checks the
+       two-cycle read.
+   * - S1
+     - test_list.py::near_rnti_shadow, test_core.py::core_regression (near
+       RNTI cases), test_model_scl.py::test_near_rnti_is_shadowed
+   * - S2
+     - test_top.py::slots_ahead_and_loss, test_jobq.py::jobq_stale_slot
+   * - S3
+     - test_rrec.py::nonzero_count, test_srch.py::test_candidate_walk,
+       test_top.py::pdcch_mix (candidate at CCE 97)
+   * - S4
+     - test_top.py::abort_waiting, test_jobq.py::jobq_abort_waiting,
+       test_regs.py::regs_abort
+
+Invariants
+----------
+
+Each invariant is a concurrent assertion in the RTL, so it runs in every
+Verilator test, and the list and queue invariants are also proved with
+SymbiYosys at N = 32 and L = 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Invariant
+     - Simulation assertion
+     - Formal
+   * - min(L, distinct prefixes) survivors with distinct decision vectors
+     - kal_list: active count after a leaf, distinct decided bits,
+       thermometer active mask
+     - dv/formal/kal_list.sby task structure, k-induction at depth 4
+   * - Every lazy-copy pointer references a live parent
+     - kal_list: pointer tag check per path and stage, kal_tree: legal
+       pointers and own row after a write
+     - dv/formal/kal_list.sby task structure
+   * - Every job yields exactly one result
+     - kal_jobq: steps equal reported results per ring, one retire or fetch
+       error per step, kal_srch: one status per attempt at job end
+     - dv/formal/kal_jobq.sby, bounded at depth 22
+   * - Every attempt ends within a cycle bound
+     - kal_dec: the watchdog never fires and abort ends within 16 cycles,
+       kal_srch: abort age at most 16
+     - not proved, the tests bound every attempt at
+       4 x 1,200 x N / 512 + 400 cycles
+
+The metric task of ``kal_list.sby`` proves the normalized metrics at depth 4,
+and its reach task covers the list states at depth 16.
+
+Coverage
+--------
+
+``make coverage`` sets ``KAL_COVERAGE=1``, so every unit and top-level test
+builds into ``build/coverage/<name>`` with line coverage and user cover points
+and writes a ``coverage.dat`` per run. The runs whose cocotb tests all passed
+are merged with ``verilator_coverage``, and ``dv/coverage/check.py`` reports
+lines and branches per RTL file. A point counts once over every instance, build and
+test. A line is hit when every point on it is hit, and branches are the if,
+else and case arms and the two sides of each conditional operator. The macro
+models and the harness files are not counted. The check fails below 90 % of
+lines or branches, on an exclusion without a reason or one that matches
+nothing, and on any cover point below that was never hit.
+
+Exclusions sit in ``dv/coverage/exclusions.txt``, one file and line range per
+line with its reason, and only code that no input can reach is excluded.
+
+The cover points are cover properties in ``dv/coverage/bind``, bound into the
+RTL modules, so the RTL carries none of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Condition
+   * - core_hit
+     - an attempt ends HIT
+   * - core_early_stop
+     - an attempt ends EARLY_STOP
+   * - core_gated
+     - an attempt ends GATED (R1)
+   * - core_shadowed
+     - an attempt ends NO_HIT with SHADOWED (S1)
+   * - core_multi_hit
+     - a HIT with MULTI set
+   * - core_abort_running
+     - abort while the core is busy
+   * - core_n32_one_info_leaf
+     - a HIT at N = 32 with a single non-frozen leaf (R7)
+   * - list_pm_saturated
+     - an active path metric at 4095 after a leaf
+   * - list_offset_saturated
+     - the metric offset at 2^20 - 1
+   * - list_two_rntis_two_paths
+     - after the last leaf, two unfailed paths alive for disjoint RNTIs
+   * - sort_list2, sort_list4, sort_list8
+     - a leaf sorted at each list size
+   * - sort_metric_tie
+     - two adjacent survivors with equal metrics
+   * - sort_short_list
+     - a leaf with a single survivor
+   * - sort_flush_in_flight
+     - flush while a leaf is in the sort pipeline
+   * - dec_abort_mid_leaf
+     - abort between a leaf's sort request and its survivors
+   * - srch_deadline_while_decoding
+     - deadline while the core is busy
+   * - srch_abort_while_decoding
+     - abort while the core is busy
+   * - srch_duplicate, srch_skipped, srch_all_zero, srch_erased,
+       srch_malformed_attempt
+     - a job ends with at least one attempt of that status
+   * - srch_48_hits
+     - a job ends with 48 hits (R10)
+   * - srch_job_aborted
+     - a job ends ABORTED
+   * - rrec_repeat, rrec_puncture, rrec_shorten
+     - an attempt recovered in each rate-matching mode
+   * - rrec_repeat_half_erased
+     - repetition with E of at least 2N, at least half of the E LLRs zero,
+       and the attempt still decoded
+   * - rrec_sparse_erased
+     - an attempt ERASED by the nonzero count (S3)
+   * - norm_all_zero, norm_erased
+     - a read-out verdict of each kind
+   * - norm_abort_reading
+     - abort during a read-out
+   * - jobq_malformed, jobq_stale_slot, jobq_aborted
+     - a job retires with that status
+   * - jobq_abort_waiting
+     - abort while a job waits for its bank (S4)
+   * - jobq_fetch_error
+     - a descriptor read error (R8)
+   * - jobq_result_write_error
+     - a result write error
+   * - jobq_deadline
+     - a deadline reaches the search engine
+   * - jobq_read_stall, jobq_write_stall
+     - an AXI4 address channel held by the interconnect
+   * - enc_out_long_stall
+     - the UCI stream stalled for 64 cycles (R6)
+
+The last run merged 27 passing runs. The top-level tests pdcch_mix,
+pdcch_random, backpressure, uci_stall, latency and k_above_resolved_e failed
+on result records and were left out, so their code counts only where a passing
+test reaches it too. Every file not listed below is at 100 % of both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - File
+     - Lines
+     - Branches
+     - Not reached
+   * - kal_dec.sv
+     - 264/268
+     - 115/119
+     - saturation of the cycle count and of the trace metric, the frozen-run
+       counter at its limit
+   * - kal_jobq.sv
+     - 286/304
+     - 95/103
+     - CTRL.ABORT while a descriptor, candidate list or payload is read and
+       in the lock decision, job cycle count at its limit
+   * - kal_list.sv
+     - 182/183
+     - 67/68
+     - winner absolute metric above 2^20 - 1
+   * - kal_srch_issue.sv
+     - 109/112
+     - 75/78
+     - entries with N = 256 or 512, a job with an empty candidate list
+   * - kal_top.sv
+     - 0/6
+     - 6/12
+     - the UCI side of the shared construction request, reached only by
+       failing top-level tests
+   * - total
+     - 3124/3156 (99.0 %)
+     - 1282/1304 (98.3 %)
+     -
+
+Every cover point above was hit at least once in that run.
+
+Mutants
+-------
+
+Thirty one-line RTL faults are drawn with ``shuf`` across the units, half of
+them in control logic, and each is run against the test named in its row. The
+table of old text, new text and the catching test is kept under
+``dv/mutants``, and a surviving mutant gets a new test or an equivalence proof.
+
+Not run in CI
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Reason
+   * - make accuracy
+     - At least 20,000 frames per SNR point on the model and the
+       floating-point peer, at AL 2 and 8 with and without erasures, is far
+       beyond the CI time budget.
+   * - make false-detection
+     - 50,000 attempts in each category on the model is far beyond the CI
+       time budget.
+   * - make synth
+     - Full-size synthesis and timing need the IHP SG13G2 PDK and run well
+       past the CI time budget.
+   * - make pnr
+     - The OpenROAD flow per block is a release step, not a landing step, and
+       needs the PDK.

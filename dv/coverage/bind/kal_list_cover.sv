@@ -1,0 +1,54 @@
+// Cover points of the list manager state after a leaf.
+module kal_list_cover
+  import kal_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        i_init,
+    input core_att_t   i_att,
+    input logic        o_trace_valid,
+    input core_trace_t o_trace
+);
+  logic [LOG_N_W-1:0] log2_n_r;
+  logic last_leaf;
+  logic pm_saturated;
+  logic two_rntis;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) log2_n_r <= '0;
+    else if (i_init) log2_n_r <= i_att.log2_n;
+  end
+
+  // TRACE CONDITIONS
+  always_comb begin
+    last_leaf = o_trace.leaf == LEAF_IDX_W'((1 << (log2_n_r - LOG_N_W'(STAGE_LEAF))) - 1);
+    pm_saturated = 1'b0;
+    two_rntis = 1'b0;
+    for (int i = 0; i < L_MAX; i++) begin
+      if (o_trace.active[i] && o_trace.pm[i] == PM_W'(PM_MAX)) pm_saturated = 1'b1;
+      for (int j = i + 1; j < L_MAX; j++) begin
+        if (o_trace.active[i] && o_trace.active[j] && !o_trace.failed[i] && !o_trace.failed[j] &&
+            o_trace.alive[i] != '0 && o_trace.alive[j] != '0 && (o_trace.alive[i] & o_trace.alive[j]) == '0) begin
+          two_rntis = 1'b1;
+        end
+      end
+    end
+  end
+
+  // COVER POINTS
+  list_pm_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) o_trace_valid && pm_saturated);
+  list_offset_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) o_trace_valid && o_trace.offset == OFFSET_W'(ABS_MAX));
+  list_two_rntis_two_paths :
+  cover property (@(posedge clk) disable iff (!rst_n) o_trace_valid && last_leaf && two_rntis);
+endmodule
+
+bind kal_list kal_list_cover u_kal_list_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .i_init       (i_init),
+    .i_att        (i_att),
+    .o_trace_valid(o_trace_valid),
+    .o_trace      (o_trace)
+);
