@@ -22,9 +22,12 @@ VERIBLE_FLAGS := --column_limit=120
 ELAB_DIR := build/elab
 PYTEST_FLAGS ?= -n auto
 
-.PHONY: all lint lint-verilator lint-slang elab test formal format format-check tables accuracy false-detection
+.PHONY: all ci lint lint-verilator lint-slang elab test formal format format-check tables accuracy false-detection
 
 all: lint elab test
+
+# Every check that CI runs, in order
+ci: lint elab test coverage formal mutants
 
 lint: format-check lint-verilator lint-slang
 

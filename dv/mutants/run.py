@@ -16,7 +16,8 @@ WAIVERS = REPO / "dv" / "mutants" / "waived.csv"
 WORK = REPO / "build" / "mutants"
 RESULTS = WORK / "results.csv"
 COPIED = ("rtl", "dv", "include", "doc")
-MAX_JOBS = 4
+# Each copy builds its own Verilator model, so two cores are left for the builds and at most six runs go at once
+MAX_JOBS = max(1, min(6, (os.cpu_count() or 2) - 2))
 MAX_WAIVERS = 2
 
 KILLED = "killed"

@@ -167,7 +167,7 @@ def split_tables(value):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     dut.rst_n.value = 0
     dut.i_build.value = 0
     dut.i_swap.value = 0

@@ -181,7 +181,7 @@ class Bench:
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     dut.rst_n.value = 0
     dut.i_start.value = 0
     dut.i_abort.value = 0

@@ -95,7 +95,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         for name in ("i_pay_wr", "i_pay_wr_idx", "i_pay_wr_data", "i_uci_start", "i_uci_a", "i_uci_e", "i_uci_log2_n",
                      "i_uci_abort"):
             getattr(dut, name).value = 0

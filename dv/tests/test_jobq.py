@@ -523,7 +523,7 @@ class Env:
 
 async def start(dut, seed=1, size=4):
     dut.rst_n.value = 0
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     env = Env(dut, seed)
     env.size = {HIGH: size, LOW: size}
     env.drive()

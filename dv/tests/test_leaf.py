@@ -151,7 +151,7 @@ class LeafBench:
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     dut.rst_n.value = 0
     dut.i_valid.value = 0
     bench = LeafBench(dut)

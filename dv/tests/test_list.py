@@ -326,7 +326,7 @@ class Bench:
             getattr(dut, name).value = 0
         # The clock starts with a rising edge, so reset is driven a step before it.
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1

@@ -287,7 +287,7 @@ class Bench:
 
 
 async def setup(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     bench = Bench(dut)
     await bench.reset()
     return bench

@@ -10,7 +10,7 @@ CLOCK_NS = 10
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     dut.rst_n.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)

@@ -113,7 +113,7 @@ def idle_inputs(dut):
 async def start(dut):
     idle_inputs(dut)
     dut.rst_n.value = 0
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -244,7 +244,7 @@ async def regs_reset_alone(dut):
     dut.s_axil_wvalid.value = 1
     dut.s_axil_arvalid.value = 1
     dut.s_axil_wstrb.value = 0xF
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     await ReadOnly()
     for _ in range(6):
         for name in READY_VALID_OUTPUTS:

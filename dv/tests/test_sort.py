@@ -1,5 +1,6 @@
 import os
 import random
+from pathlib import Path
 
 import pytest
 
@@ -8,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import kal_sim
+from kal_model.packing import read_layouts
 
 L_MAX = 8
 PATTERNS = 16
@@ -16,7 +18,7 @@ PM_MAX = 4095
 LEAF_METRIC_MAX = 4 * 127
 PATH_W = 3
 PATTERN_W = 4
-SORT_LATENCY = 5
+SORT_LATENCY = read_layouts(Path(__file__).resolve().parents[2] / "rtl" / "kal_pkg.sv")[1]["SORT_LATENCY"]
 
 
 # REFERENCE SELECTION
@@ -184,7 +186,7 @@ class SortBench:
 
 async def start(dut):
     paths = int(os.environ.get("SORT_PATHS", L_MAX))
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     dut.rst_n.value = 0
     dut.i_valid.value = 0
     dut.i_flush.value = 0
@@ -254,7 +256,7 @@ async def flush_drops_leaves_in_flight(dut):
             cycle = base + offset
             await bench.step(random_leaf(rng, bench.paths), rng.choice(list_sizes(bench.paths)), cycle == flush_cycle)
         await bench.drain()
-        # A flush drops the leaf of its own cycle and the four before it; the one due at the flush still comes out.
+        # A flush drops the leaf of its own cycle and those still in the stages; the one due at the flush comes out.
         dropped = range(flush_cycle - SORT_LATENCY + 1, flush_cycle + 1)
         kept = bench.check(dropped)
         assert kept == 3 * SORT_LATENCY - SORT_LATENCY

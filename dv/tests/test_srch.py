@@ -259,7 +259,7 @@ class Harness:
                      "i_cand_wr_data", "i_job_start", "i_job", "i_deadline", "i_abort", "i_rec_idx", "i_hit_idx"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)

@@ -282,7 +282,7 @@ class Bench:
 async def start(dut, seed):
     dut.rst_n.value = 0
     dut.i_op_valid.value = 0
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     bench = Bench(dut, seed)
     await FallingEdge(dut.clk)
     bench.drive_garbage()
