@@ -42,37 +42,50 @@ module kal_enc_polar
 
   assign chunks = (PLACE_CHUNK_W + 1)'(1) << (i_log2_n - LOG_N_W'(SUBBLOCK_LOG2));
 
-  // MASK STAGE
-  logic                  load;
-  logic                  take;
-  logic [PLACE_BITS-1:0] info_in;
-  logic [PLACE_BITS-1:0] pc_in;
+  // FETCH STAGE
+  // The masks of the next chunk are fetched one cycle ahead, so the 32:1 chunk select and the prefix count
+  // below sit in separate cycles. The fetch at i_start reads chunk 0, since the tables are current from then on.
+  logic                     load;
+  logic                     take;
+  logic [PLACE_CHUNK_W-1:0] fetch_chunk;
+  logic [   PLACE_BITS-1:0] fetch_info_r;
+  logic [   PLACE_BITS-1:0] fetch_pc_r;
 
   assign take = phase_r == PHASE_PLACE && mask_valid_r && i_stream_count >= WINDOW_COUNT_W'(info_count_r);
   assign load = phase_r == PHASE_PLACE && load_chunk_r < chunks && (!mask_valid_r || take);
+  assign fetch_chunk = i_start ? '0 : load_chunk_r[PLACE_CHUNK_W-1:0] + 1'b1;
 
-  always_comb begin
-    info_in = '0;
-    pc_in   = '0;
-    for (int c = 0; c < PLACE_CHUNKS; c++) begin
-      if (load_chunk_r[PLACE_CHUNK_W-1:0] == PLACE_CHUNK_W'(c)) begin
-        info_in = ~i_frozen[c*PLACE_BITS+:PLACE_BITS];
-        pc_in   = i_pc[c*PLACE_BITS+:PLACE_BITS];
+  always_ff @(posedge clk) begin
+    if (i_start || load) begin
+      for (int c = 0; c < PLACE_CHUNKS; c++) begin
+        if (fetch_chunk == PLACE_CHUNK_W'(c)) begin
+          fetch_info_r <= ~i_frozen[c*PLACE_BITS+:PLACE_BITS];
+          fetch_pc_r   <= i_pc[c*PLACE_BITS+:PLACE_BITS];
+        end
       end
     end
   end
 
+  // MASK STAGE
+  // Kogge-Stone count of information bits, inclusive
+  logic [PLACE_BITS-1:0][PLACE_COUNT_W-1:0] inclusive_count;
+
+  always_comb begin
+    logic [PLACE_BITS-1:0][PLACE_COUNT_W-1:0] count;
+    for (int i = 0; i < PLACE_BITS; i++) count[i] = PLACE_COUNT_W'(fetch_info_r[i]);
+    for (int span = 1; span < PLACE_BITS; span *= 2) begin
+      for (int i = PLACE_BITS - 1; i >= span; i--) count[i] = count[i] + count[i-span];
+    end
+    inclusive_count = count;
+  end
+
   always_ff @(posedge clk) begin
-    logic [PLACE_COUNT_W-1:0] running;
     if (load) begin
-      running = '0;
-      for (int i = 0; i < PLACE_BITS; i++) begin
-        prefix_r[i] <= running[PLACE_COUNT_W-2:0];
-        running = running + PLACE_COUNT_W'(info_in[i]);
-      end
-      info_r       <= info_in;
-      pc_r         <= pc_in;
-      info_count_r <= running;
+      prefix_r[0] <= '0;
+      for (int i = 1; i < PLACE_BITS; i++) prefix_r[i] <= inclusive_count[i-1][PLACE_COUNT_W-2:0];
+      info_r       <= fetch_info_r;
+      pc_r         <= fetch_pc_r;
+      info_count_r <= inclusive_count[PLACE_BITS-1];
       mask_chunk_r <= load_chunk_r[PLACE_CHUNK_W-1:0];
     end
   end
@@ -174,6 +187,9 @@ module kal_enc_polar
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> 32'(i_log2_n) >= LOG_N_MIN && 32'(i_log2_n) <= LOG_N_MAX_UL);
   assert property (@(posedge clk) disable iff (!rst_n) take |-> (PLACE_CHUNK_W + 1)'(mask_chunk_r) < chunks);
+  assert property (@(posedge clk) disable iff (!rst_n) load |->
+                   fetch_info_r == ~i_frozen[load_chunk_r[PLACE_CHUNK_W-1:0]*PLACE_BITS+:PLACE_BITS] &&
+                   fetch_pc_r == i_pc[load_chunk_r[PLACE_CHUNK_W-1:0]*PLACE_BITS+:PLACE_BITS]);
   assert property (@(posedge clk) disable iff (!rst_n) phase_r == PHASE_BUTTERFLY |-> LOG_N_W'(stage_r) < i_log2_n);
 `endif
 
