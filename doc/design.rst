@@ -295,9 +295,8 @@ buffer in a pipeline of three registered steps:
 Under shortening we subtract N - E, because shortened positions hold +127. J
 is a permutation, so this count over d equals NZ over y. ``o_done`` comes 6 +
 N/64 cycles after the cycle of the last beat (7 at N = 32), with NZ and the
-ERASED flag for NZ < K. This is one cycle more than a count that adds the
-block in the cycle it is read. kal_srch waits for ``o_done`` and needs no
-fixed latency.
+ERASED flag for NZ < K. kal_srch waits for ``o_done`` and needs no fixed
+latency.
 
 Costs and checks
 ~~~~~~~~~~~~~~~~
@@ -305,12 +304,12 @@ Costs and checks
 - The two buffers are 8,192 flops. Each buffer feeds the two 512-bit block
   multiplexers of the read port, two 128-way word multiplexers of the write
   stage and the 512 nonzero flags of the count.
-- kal_rrec synthesizes to 61,461 cells (0.962 mm2) with 9,873 flops and
-  meets 10.4 ns with +5.34 ns of setup slack after the timing step's
+- kal_rrec synthesizes to 61,109 cells (0.963 mm2) with 9,873 flops and
+  meets 10.4 ns with +5.39 ns of setup slack after the timing step's
   high-fanout buffering (``make synth-unit TOP=kal_rrec``). The worst path
   runs from log2_n_r through the sub-block position and the one-hot decode
-  into the write selects, 17 levels and 9 buffers. The write stage ends at
-  +5.39 ns and the read port at +7.40 ns.
+  into the write selects, 17 levels and 8 buffers. The write stage ends at
+  +5.48 ns and the read port at +7.40 ns.
 - The critical paths of kal_llr_norm are the 7 x 18 lane multiplier and the
   half multiplier of the scale.
 - Assertions check the stream handshake rules at the port, ``tready`` low in

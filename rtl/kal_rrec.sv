@@ -29,11 +29,14 @@ module kal_rrec
 
   localparam int unsigned WORD_W = LLRS_PER_BEAT * LLR_W;
   localparam int unsigned SLOT_IDX_W = $clog2(LLRS_PER_BEAT);
-  localparam int unsigned WORDS_PER_BLOCK = LANES / LLRS_PER_BEAT;
+  localparam int unsigned BLOCK_W = LANES * LLR_W;
   localparam int unsigned POSITION_W = LOG_N_MAX_DL;
   localparam int unsigned SUBBLOCK_SHIFT_W = 3;
   localparam int unsigned BEATS_W = 8;  // 216 beats at most
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned PART_LANES = 8;
+  localparam int unsigned COUNT_PARTS = LANES / PART_LANES;
+  localparam int unsigned PART_W = $clog2(PART_LANES + 1);
   localparam int unsigned WRITE_PORTS = 2;  // eight y positions touch at most two channel words
   localparam int unsigned GOLD_INDEX_W = $clog2(kal_tables_pkg::GOLD_OFFSETS);
   localparam int unsigned BUFFERS = 2;
@@ -46,82 +49,97 @@ module kal_rrec
 
   typedef llr_t [LLRS_PER_BEAT-1:0] word_t;
   typedef logic [CHAN_WORDS-1:0][WORD_W-1:0] buffer_t;
+  typedef logic [BUFFERS-1:0][CHAN_WORDS-1:0] word_select_t;  // one-hot over both buffers
 
-  rrec_state_e                                                      state_r;
-  rrec_state_e                                                      state_nxt;
+  rrec_state_e                                                         state_r;
+  rrec_state_e                                                         state_nxt;
 
   // ATTEMPT PARAMETERS
-  logic        [             E_W-1:0]                               e_r;
-  logic        [             K_W-1:0]                               k_r;
-  logic        [         LOG_N_W-1:0]                               log2_n_r;
-  rm_mode_e                                                         rm_mode_r;
-  logic        [      SLOT_IDX_W-1:0]                               shift_r;  // puncturing offset (N - E) mod 8
-  logic        [     CHAN_WORD_W-1:0]                               last_group_r;  // N/8 - 1
+  logic         [             E_W-1:0]                                 e_r;
+  logic         [             K_W-1:0]                                 k_r;
+  logic         [         LOG_N_W-1:0]                                 log2_n_r;
+  rm_mode_e                                                            rm_mode_r;
+  logic         [      SLOT_IDX_W-1:0]                                 shift_r;  // puncturing offset (N - E) mod 8
+  logic         [     CHAN_WORD_W-1:0]                                 last_group_r;  // N/8 - 1
 
   // INPUT STAGE
-  logic        [           BEATS_W:0]                               beats_left_r;
-  logic        [             E_W-1:0]                               llrs_left_r;
-  logic        [     CHAN_WORD_W-1:0]                               group_r;
-  word_t                                                            hold_r;
-  logic        [   LLRS_PER_BEAT-1:0]                               hold_valid_r;
-  logic        [   LLRS_PER_BEAT-1:0]                               gold_bits;
-  word_t                                                            descrambled;
-  logic        [   LLRS_PER_BEAT-1:0]                               lane_valid;
-  word_t                                                            group_data;
-  logic        [   LLRS_PER_BEAT-1:0]                               group_mask;
-  logic                                                             accept;
+  logic         [           BEATS_W:0]                                 beats_left_r;
+  logic         [             E_W-1:0]                                 llrs_left_r;
+  logic         [     CHAN_WORD_W-1:0]                                 group_r;
+  word_t                                                               hold_r;
+  logic         [   LLRS_PER_BEAT-1:0]                                 hold_valid_r;
+  logic         [   LLRS_PER_BEAT-1:0]                                 gold_bits;
+  word_t                                                               descrambled;
+  logic         [   LLRS_PER_BEAT-1:0]                                 lane_valid;
+  word_t                                                               group_data;
+  logic         [   LLRS_PER_BEAT-1:0]                                 group_mask;
+  logic                                                                accept;
 
   // MAPPING STAGE
-  logic                                                             map_valid_r;
-  logic                                                             map_last_r;
-  logic        [     CHAN_WORD_W-1:0]                               map_group_r;
-  word_t                                                            map_data_r;
-  logic        [   LLRS_PER_BEAT-1:0]                               map_mask_r;
-  logic        [   LLRS_PER_BEAT-1:0][   POSITION_W-1:0]            position;
-  logic        [SUBBLOCK_SHIFT_W-1:0]                               subblock_shift;
-  logic        [     WRITE_PORTS-1:0][  CHAN_WORD_W-1:0]            port_word;
-  logic        [   LLRS_PER_BEAT-1:0]                               in_first;
-  word_t       [     WRITE_PORTS-1:0]                               port_data;
-  logic        [     WRITE_PORTS-1:0][LLRS_PER_BEAT-1:0]            port_mask;
+  logic                                                                map_valid_r;
+  logic                                                                map_last_r;
+  logic         [     CHAN_WORD_W-1:0]                                 map_group_r;
+  word_t                                                               map_data_r;
+  logic         [   LLRS_PER_BEAT-1:0]                                 map_mask_r;
+  logic         [   LLRS_PER_BEAT-1:0][   POSITION_W-1:0]              position;
+  logic         [SUBBLOCK_SHIFT_W-1:0]                                 subblock_shift;
+  logic         [     WRITE_PORTS-1:0][  CHAN_WORD_W-1:0]              port_word;
+  logic         [   LLRS_PER_BEAT-1:0]                                 in_first;
+  word_t        [     WRITE_PORTS-1:0]                                 port_data;
+  logic         [     WRITE_PORTS-1:0][LLRS_PER_BEAT-1:0]              port_mask;
 
   // WRITE STAGE
-  logic                                                             write_valid_r;
-  logic                                                             write_last_r;
-  logic        [     WRITE_PORTS-1:0][  CHAN_WORD_W-1:0]            write_word_r;
-  word_t       [     WRITE_PORTS-1:0]                               write_data_r;
-  logic        [     WRITE_PORTS-1:0][LLRS_PER_BEAT-1:0]            write_mask_r;
-  word_t       [     WRITE_PORTS-1:0]                               old_word;
-  word_t       [     WRITE_PORTS-1:0]                               new_word;
-  logic                                                             init;
-  logic                                                             clear_r;  // spare buffer fill, the cycle after init
-  word_t                                                            init_word;
+  logic                                                                write_valid_r;
+  logic                                                                write_last_r;
+  word_select_t [     WRITE_PORTS-1:0]                                 write_select_r;
+  word_t        [     WRITE_PORTS-1:0]                                 write_data_r;
+  logic         [     WRITE_PORTS-1:0][LLRS_PER_BEAT-1:0]              write_mask_r;
+  word_select_t [     WRITE_PORTS-1:0]                                 write_select;
+  word_t        [     WRITE_PORTS-1:0]                                 old_word;
+  word_t        [     WRITE_PORTS-1:0]                                 new_word;
+  word_t                                                               first_data;
+  logic                                                                init;
+  logic                                                                clear_r;  // spare fill, the cycle after init
+  logic         [         BUFFERS-1:0]                                 clear_buffer_r;
+  word_t                                                               init_word;
 
   // BUFFERS
-  logic                                                             active_r;
-  logic        [         BUFFERS-1:0][   CHAN_WORDS-1:0]            buffer_wr_en;
-  buffer_t     [         BUFFERS-1:0]                               buffer_wr_data;
-  logic        [         BUFFERS-1:0][       WORD_W-1:0]            unused_word_zero;
-  logic        [         BUFFERS-1:0][ CHAN_BLOCK_W-1:0]            block_lo_sel;
-  logic        [         BUFFERS-1:0][ CHAN_BLOCK_W-1:0]            block_hi_sel;
-  buffer_t     [         BUFFERS-1:0]                               buffer_words;
-  logic        [         BUFFERS-1:0][        LANES-1:0][LLR_W-1:0] block_lo;
-  logic        [         BUFFERS-1:0][        LANES-1:0][LLR_W-1:0] block_hi;
-  llr_t        [           LANES-1:0]                               chan_lo_r;
-  llr_t        [           LANES-1:0]                               chan_hi_r;
+  logic                                                                active_r;
+  logic                                                                active_nxt;
+  logic         [         BUFFERS-1:0][   CHAN_WORDS-1:0]              buffer_wr_en;
+  buffer_t      [         BUFFERS-1:0]                                 buffer_wr_data;
+  logic         [         BUFFERS-1:0][       WORD_W-1:0]              unused_word_zero;
+  buffer_t      [         BUFFERS-1:0]                                 buffer_words;
+  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0][BLOCK_W-1:0] buffer_blocks;
+  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0][  LANES-1:0] lane_nonzero;
+
+  // CHANNEL READ PORT
+  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0]              chan_select_lo;
+  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0]              chan_select_hi;
+  logic         [           LANES-1:0][        LLR_W-1:0]              chan_lo;
+  logic         [           LANES-1:0][        LLR_W-1:0]              chan_hi;
+  llr_t         [           LANES-1:0]                                 chan_lo_r;
+  llr_t         [           LANES-1:0]                                 chan_hi_r;
 
   // NONZERO COUNT
-  logic        [    CHAN_BLOCK_W-1:0]                               count_block_r;
-  logic        [    CHAN_BLOCK_W-1:0]                               last_block;
-  logic                                                             count_valid_r;
-  logic                                                             count_issued_r;
-  logic        [         COUNT_W-1:0]                               block_count;
-  logic        [         COUNT_W-1:0]                               block_count_r;
-  logic        [            NZ_W-1:0]                               nonzero_r;
-  logic        [            NZ_W-1:0]                               shortened;
-  logic        [            NZ_W-1:0]                               nz;
-  logic                                                             done_r;
-  logic        [            NZ_W-1:0]                               nz_r;
-  logic                                                             erased_r;
+  logic                                                                count_enter;
+  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0]              count_select_r;  // one-hot
+  logic         [     CHAN_BLOCKS-1:0]                                 block_used_r;
+  logic         [           LANES-1:0]                                 lane_used_r;
+  logic         [           LANES-1:0]                                 count_lanes;
+  logic         [           LANES-1:0]                                 count_lanes_r;
+  logic                                                                count_lanes_valid_r;
+  logic         [     COUNT_PARTS-1:0][       PART_W-1:0]              count_parts;
+  logic         [     COUNT_PARTS-1:0][       PART_W-1:0]              count_parts_r;
+  logic                                                                count_parts_valid_r;
+  logic         [         COUNT_W-1:0]                                 block_count;
+  logic         [            NZ_W-1:0]                                 nonzero_r;
+  logic         [            NZ_W-1:0]                                 shortened;
+  logic         [            NZ_W-1:0]                                 nz;
+  logic                                                                count_end;
+  logic                                                                done_r;
+  logic         [            NZ_W-1:0]                                 nz_r;
+  logic                                                                erased_r;
 
   // Saturating sign-magnitude sum, zero as +0
   function automatic llr_t add_llr(input llr_t a, input llr_t b);
@@ -290,19 +308,33 @@ module kal_rrec
     end
   end
 
+  // Each port's word is decoded to a one-hot select of the spare buffer here, so the write stage
+  // neither decodes an address nor looks at active_r.
+  always_comb begin
+    for (int p = 0; p < WRITE_PORTS; p++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int w = 0; w < CHAN_WORDS; w++) begin
+          write_select[p][b][w] = map_valid_r && port_mask[p] != '0 && b != 32'(active_r)
+              && port_word[p] == CHAN_WORD_W'(w);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || i_abort) begin
-      write_valid_r <= 1'b0;
-      write_last_r  <= 1'b0;
+      write_valid_r  <= 1'b0;
+      write_last_r   <= 1'b0;
+      write_select_r <= '0;
     end else begin
-      write_valid_r <= map_valid_r;
-      write_last_r  <= map_valid_r && map_last_r;
+      write_valid_r  <= map_valid_r;
+      write_last_r   <= map_valid_r && map_last_r;
+      write_select_r <= write_select;
     end
   end
 
   always_ff @(posedge clk) begin
     if (map_valid_r) begin
-      write_word_r <= port_word;
       write_data_r <= port_data;
       write_mask_r <= port_mask;
     end
@@ -313,8 +345,12 @@ module kal_rrec
   // one cycle is read back correctly in the next without a bypass.
   always_comb begin
     for (int p = 0; p < WRITE_PORTS; p++) begin
-      old_word[p] = p == 0 ? word_t'(block_lo[!active_r][write_word_r[0][SLOT_IDX_W-1:0]*LLRS_PER_BEAT+:LLRS_PER_BEAT])
-          : word_t'(block_hi[!active_r][write_word_r[1][SLOT_IDX_W-1:0]*LLRS_PER_BEAT+:LLRS_PER_BEAT]);
+      old_word[p] = '0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int w = 0; w < CHAN_WORDS; w++) begin
+          old_word[p] = old_word[p] | (buffer_words[b][w] & {WORD_W{write_select_r[p][b][w]}});
+        end
+      end
       for (int s = 0; s < LLRS_PER_BEAT; s++) begin
         new_word[p][s] = old_word[p][s];
         if (write_mask_r[p][s]) begin
@@ -326,22 +362,13 @@ module kal_rrec
     for (int s = 0; s < LLRS_PER_BEAT; s++) begin
       init_word[s] = rm_mode_r == RM_SHORTEN ? llr_t'{sign: 1'b0, mag: MAG_W'(MAG_MAX)} : '0;
     end
+    first_data = clear_r ? init_word : new_word[0];
 
+    // The fill goes through port 0's data, so the fill flag drives 64 bits and not every word's select.
     for (int b = 0; b < BUFFERS; b++) begin
       for (int w = 0; w < CHAN_WORDS; w++) begin
-        buffer_wr_en[b][w]   = 1'b0;
-        buffer_wr_data[b][w] = init_word;
-        if (b != 32'(active_r)) begin
-          if (clear_r) begin
-            buffer_wr_en[b][w] = 1'b1;
-          end else if (write_valid_r && write_mask_r[0] != '0 && write_word_r[0] == CHAN_WORD_W'(w)) begin
-            buffer_wr_en[b][w]   = 1'b1;
-            buffer_wr_data[b][w] = new_word[0];
-          end else if (write_valid_r && write_mask_r[1] != '0 && write_word_r[1] == CHAN_WORD_W'(w)) begin
-            buffer_wr_en[b][w]   = 1'b1;
-            buffer_wr_data[b][w] = new_word[1];
-          end
-        end
+        buffer_wr_en[b][w]   = clear_buffer_r[b] || write_select_r[0][b][w] || write_select_r[1][b][w];
+        buffer_wr_data[b][w] = write_select_r[1][b][w] ? new_word[1] : first_data;
       end
     end
   end
@@ -360,71 +387,131 @@ module kal_rrec
         .o_rd_data(unused_word_zero[b]),
         .o_words  (buffer_words[b])
     );
+  end
 
-    // The active buffer's block ports serve the core. The spare buffer's serve the two
-    // read-modify-write words, and its low port also the nonzero count.
-    always_comb begin
-      if (1'(b) == active_r) begin
-        block_lo_sel[b] = i_chan_blk_lo;
-        block_hi_sel[b] = i_chan_blk_hi;
-      end else begin
-        block_lo_sel[b] = state_r == COUNT ? count_block_r : write_word_r[0][CHAN_WORD_W-1:SLOT_IDX_W];
-        block_hi_sel[b] = write_word_r[1][CHAN_WORD_W-1:SLOT_IDX_W];
+  assign buffer_blocks = buffer_words;
+
+  // CHANNEL READ PORT
+  // The block selects are decoded and gated by active_r before the wide multiplexer, so each
+  // select drives one block and active_r drives only the 32 gates.
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+        chan_select_lo[b][k] = b == 32'(active_r) && i_chan_blk_lo == CHAN_BLOCK_W'(k);
+        chan_select_hi[b][k] = b == 32'(active_r) && i_chan_blk_hi == CHAN_BLOCK_W'(k);
       end
     end
 
-    assign block_lo[b] = buffer_words[b][block_lo_sel[b]*WORDS_PER_BLOCK+:WORDS_PER_BLOCK];
-    assign block_hi[b] = buffer_words[b][block_hi_sel[b]*WORDS_PER_BLOCK+:WORDS_PER_BLOCK];
-  end
-
-  // CHANNEL READ PORT
-  always_ff @(posedge clk) begin
-    if (i_chan_rd) begin
-      chan_lo_r <= block_lo[active_r];
-      chan_hi_r <= block_hi[active_r];
+    chan_lo = '0;
+    chan_hi = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+        chan_lo = chan_lo | (buffer_blocks[b][k] & {BLOCK_W{chan_select_lo[b][k]}});
+        chan_hi = chan_hi | (buffer_blocks[b][k] & {BLOCK_W{chan_select_hi[b][k]}});
+      end
     end
   end
 
-  assign o_chan_lo = chan_lo_r;
-  assign o_chan_hi = chan_hi_r;
+  always_ff @(posedge clk) begin
+    if (i_chan_rd) begin
+      chan_lo_r <= chan_lo;
+      chan_hi_r <= chan_hi;
+    end
+  end
+
+  assign o_chan_lo  = chan_lo_r;
+  assign o_chan_hi  = chan_hi_r;
+
+  assign active_nxt = active_r ^ i_swap;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) active_r <= 1'b0;
-    else if (i_swap) active_r <= !active_r;
+    if (!rst_n) begin
+      active_r       <= 1'b0;
+      clear_buffer_r <= '0;
+    end else begin
+      active_r <= active_nxt;
+      for (int b = 0; b < BUFFERS; b++) clear_buffer_r[b] <= init && b != 32'(active_nxt);
+    end
   end
 
   // NONZERO COUNT
-  // Shortened positions hold +127, so their number N - E is taken off the count of the buffer.
+  // One block of the spare buffer per cycle is reduced to its nonzero lanes, counted in groups of
+  // eight and then summed. Shortened positions hold +127, so their number N - E is taken off at the end.
+  assign count_enter = state_r == RECOVER && write_valid_r && write_last_r;
+
   always_comb begin
-    llr_t [LANES-1:0] lanes;
-    lanes       = block_lo[!active_r];
-    block_count = '0;
-    for (int i = 0; i < LANES; i++) begin
-      if (lanes[i].mag != '0 && i < (1 << log2_n_r)) block_count = block_count + 1'b1;
-    end
-    last_block = log2_n_r > LOG_N_W'(6) ? CHAN_BLOCK_W'((1 << (log2_n_r - 6)) - 1) : '0;
-    shortened  = rm_mode_r == RM_SHORTEN ? NZ_W'((1 << log2_n_r) - 32'(e_r)) : '0;
-    nz         = nonzero_r - shortened;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || state_r != COUNT) begin
-      count_block_r  <= '0;
-      count_issued_r <= 1'b0;
-      count_valid_r  <= 1'b0;
-      nonzero_r      <= '0;
-    end else begin
-      count_valid_r <= !count_issued_r;
-      if (!count_issued_r) begin
-        if (count_block_r == last_block) count_issued_r <= 1'b1;
-        else count_block_r <= count_block_r + 1'b1;
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+        for (int i = 0; i < LANES; i++) begin
+          lane_nonzero[b][k][i] = buffer_blocks[b][k][i*LLR_W+:MAG_W] != '0;
+        end
       end
-      if (count_valid_r) nonzero_r <= nonzero_r + NZ_W'(block_count_r);
+    end
+
+    count_lanes = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+        count_lanes = count_lanes | (lane_nonzero[b][k] & {LANES{count_select_r[b][k]}});
+      end
+    end
+    count_lanes = count_lanes & lane_used_r;
+
+    for (int g = 0; g < COUNT_PARTS; g++) begin
+      logic [3:0][1:0] pairs;
+      logic [1:0][2:0] quads;
+      for (int j = 0; j < 4; j++) begin
+        pairs[j] = 2'(count_lanes_r[g*PART_LANES+2*j]) + 2'(count_lanes_r[g*PART_LANES+2*j+1]);
+      end
+      for (int j = 0; j < 2; j++) quads[j] = 3'(pairs[2*j]) + 3'(pairs[2*j+1]);
+      count_parts[g] = PART_W'(quads[0]) + PART_W'(quads[1]);
+    end
+
+    begin
+      logic [3:0][  PART_W:0] pairs;
+      logic [1:0][PART_W+1:0] quads;
+      for (int j = 0; j < 4; j++) pairs[j] = (PART_W + 1)'(count_parts_r[2*j]) + (PART_W + 1)'(count_parts_r[2*j+1]);
+      for (int j = 0; j < 2; j++) quads[j] = (PART_W + 2)'(pairs[2*j]) + (PART_W + 2)'(pairs[2*j+1]);
+      block_count = COUNT_W'(quads[0]) + COUNT_W'(quads[1]);
+    end
+
+    shortened = rm_mode_r == RM_SHORTEN ? NZ_W'((1 << log2_n_r) - 32'(e_r)) : '0;
+    nz        = nonzero_r - shortened;
+    count_end = state_r == COUNT && count_select_r == '0 && !count_lanes_valid_r && !count_parts_valid_r;
+  end
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      for (int k = 0; k < CHAN_BLOCKS; k++) block_used_r[k] <= (k + 1) * LANES <= (1 << i_log2_n) || k == 0;
+      for (int i = 0; i < LANES; i++) lane_used_r[i] <= i < (1 << i_log2_n);
     end
   end
 
   always_ff @(posedge clk) begin
-    block_count_r <= block_count;
+    if (!rst_n || i_abort) begin
+      count_select_r      <= '0;
+      count_lanes_valid_r <= 1'b0;
+      count_parts_valid_r <= 1'b0;
+    end else begin
+      if (count_enter) begin
+        for (int b = 0; b < BUFFERS; b++) count_select_r[b] <= CHAN_BLOCKS'(b != 32'(active_r));
+      end else begin
+        for (int b = 0; b < BUFFERS; b++) begin
+          count_select_r[b] <= {count_select_r[b][CHAN_BLOCKS-2:0], 1'b0} & block_used_r;
+        end
+      end
+      count_lanes_valid_r <= count_select_r != '0;
+      count_parts_valid_r <= count_lanes_valid_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_lanes_r <= count_lanes;
+    count_parts_r <= count_parts;
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_enter) nonzero_r <= '0;
+    else if (count_parts_valid_r) nonzero_r <= nonzero_r + NZ_W'(block_count);
   end
 
   always_ff @(posedge clk) begin
@@ -434,7 +521,7 @@ module kal_rrec
       erased_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
-      if (state_r == COUNT && count_issued_r && !count_valid_r && !done_r) begin
+      if (count_end && !done_r) begin
         done_r   <= 1'b1;
         nz_r     <= nz;
         erased_r <= nz < NZ_W'(k_r);
@@ -454,8 +541,12 @@ module kal_rrec
   assert property (@(posedge clk) disable iff (!rst_n) i_llr_valid |-> state_r == RECOVER && beats_left_r != '0);
   assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> o_idle && !i_chan_rd);
   assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> !write_valid_r && !map_valid_r);
+  assert property (@(posedge clk) disable iff (!rst_n) (write_select_r[0] & write_select_r[1]) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_select_r[0]) && $onehot0(write_select_r[1]));
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_r && write_mask_r[1] != '0 |-> write_word_r[1] != write_word_r[0]);
+      write_select_r[0][active_r] == '0 && write_select_r[1][active_r] == '0 && count_select_r[active_r] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(count_select_r));
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_r |-> !clear_r);
   assert property (@(posedge clk) disable iff (!rst_n) map_valid_r && log2_n_r >= LOG_N_W'(8) |-> port_mask[1] == '0);
 
   logic [LLRS_PER_BEAT-1:0] lane_ported;

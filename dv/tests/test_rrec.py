@@ -312,6 +312,28 @@ async def abort_and_reset(dut):
         await RisingEdge(dut.clk)
 
 
+@cocotb.test()
+async def abort_during_count(dut):
+    """An abort while the nonzero count runs leaves no done pulse, and the next attempt counts from zero."""
+    bench = await setup(dut)
+    rng = random.Random(19)
+    for wait in (1, 4, 9):
+        attempt = make_attempt(rng, 1728, 100, 9, "full")
+        await bench.start(attempt)
+        await bench.stream(attempt, rng)
+        for _ in range(wait):
+            assert dut.o_done.value == 0, "done before the count could end"
+            await FallingEdge(dut.clk)
+        dut.i_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.i_abort.value = 0
+        assert dut.o_idle.value == 1, "abort did not return to idle"
+        for _ in range(20):
+            assert dut.o_done.value == 0, "done pulse after an abort"
+            await FallingEdge(dut.clk)
+        await bench.run_attempt(make_attempt(rng, 108, 60, 7, "sparse"), rng)
+
+
 # RUNNER
 
 
