@@ -1184,7 +1184,7 @@ ALL_ZERO or ERASED candidate. A prepared attempt waits until the core is idle. I
 buffers, and the next entry is read in the following cycle, so the prepare of attempt i+1 runs while attempt i
 decodes. The core is never started in the cycle in which it presents an outcome, which costs one cycle per attempt.
 
-.. list-table:: Prepare and decode, measured with the real front end and core
+.. list-table:: Prepare and decode, measured with the real front end and core (make test, test_srch.py)
    :header-rows: 1
 
    * - Case
@@ -1192,15 +1192,15 @@ decodes. The core is never started in the cycle in which it presents an outcome,
      - Decode
      - Core idle between attempts
    * - AL 8, E = 864, N = 512, L = 8, DCI with A = 64
-     - 140
+     - 141
      - 615
      - 1
    * - AL 16, E = 1,728, N = 512, L = 8, noise with A = 140
-     - 256
+     - 257
      - 721
      - 1
    * - AL 2, E = 216, N = 256, L = 4, DCI with A = 20 to 24
-     - 49
+     - 50
      - 323
      - 1
 
