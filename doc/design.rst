@@ -344,8 +344,7 @@ Leaf loop
 ~~~~~~~~~
 
 Cycle 0 is the cycle in which kal_tree presents the leaf LLRs (the cycle after the op at stage 3). The survivors arrive
-in cycle LEAF_LATENCY + SORT_LATENCY = 4, and kal_dec takes every survivor-relative cycle from SORT_LATENCY, so a
-change of the sorter depth moves the non-frozen columns with it.
+in cycle LEAF_LATENCY + SORT_LATENCY = 4, and kal_dec derives the later cycles of a non-frozen leaf from SORT_LATENCY.
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +441,9 @@ stopping leaf, registered one cycle before its status. ``o_done`` rises the cycl
 Watchdog
 ~~~~~~~~
 
-The bound is fixed per code length as the op cycles, plus 8 cycles per leaf, plus 64, and at most 1,200.
+The bound is fixed per code length as the op cycles, plus 8 cycles per leaf, plus 64, and at most 1,200. The 8 cycles
+are the leaf budget of the architecture, not the leaf loop, so the bound stays 1,200 at N = 512 and does not follow
+SORT_LATENCY. The longest attempts below assume every leaf non-frozen and use the cycle costs of the budget below.
 
 .. list-table::
    :header-rows: 1
@@ -452,29 +453,32 @@ The bound is fixed per code length as the op cycles, plus 8 cycles per leaf, plu
      - Longest attempt, every leaf non-frozen
    * - 32
      - 142
-     - 82
+     - 62
    * - 64
      - 222
-     - 162
+     - 122
    * - 128
      - 382
-     - 322
+     - 242
    * - 256
      - 704
-     - 644
+     - 484
    * - 512
      - 1,200
-     - 1,292 (791 for K up to 164)
+     - 972 (663 for K up to 164)
 
-At N = 512 the bound holds for every K up to 164, the downlink range. A NOCRC attempt with more than about 120
-non-frozen leaves at N = 512 would exceed it. An assertion states that the watchdog never fires.
+The bound holds for every K at every N, NOCRC attempts included. An assertion states that the watchdog never fires.
 
 Budget
 ~~~~~~
 
-At N = 512, L = 8 an attempt costs 264 op cycles, 1 idle cycle per frozen leaf, 7 (q even) or 8 (q odd) per
-non-frozen leaf, and about 11 cycles for the start and the last leaf. The measurements below are RTL runs of the
-decoder core with clean codewords, eight RNTIs and the gate open.
+At N = 512, L = 8 an attempt costs 264 op cycles and 4 cycles for its start and end, plus per leaf:
+
+- 1 cycle for a frozen leaf whose left subtree is all frozen, and 3 for any other frozen leaf.
+- SORT_LATENCY + 2 = 5 cycles for a non-frozen leaf with q even, and SORT_LATENCY + 3 = 6 with q odd.
+
+The measurements below are RTL runs of the decoder core (``make test``, core_latency of dv/tests/test_core.py) with
+clean codewords, eight RNTIs and the gate open. The estimates use this cost model.
 
 .. list-table::
    :header-rows: 1
@@ -485,16 +489,44 @@ decoder core with clean codewords, eight RNTIs and the gate open.
      - Measured (cycles)
    * - A = 40, K = 64, E = 864
      - 26
-     - 569
-     - 569
-   * - A = 140, K = 164, E = 1,728
+     - 517
+     - 517
+   * - A = 140, K = 164, E = 864
      - 55
-     - 759
-     - 759
+     - 649
+     - 649
 
-The longest attempt over the downlink range at N = 512 (K = 164, E = 325) is estimated at 774 cycles. Noise-only
-attempts with eight random RNTIs averaged 512 cycles at A = 40 and 592 cycles at A = 140 in the core test, where
-they end on an all-failed CRC check or the gate. At N = 32 an attempt takes 82 cycles.
+The longest attempt over the downlink range at N = 512 (K = 164, E = 361) is estimated at 663 cycles.
+
+Noise-only attempts end much earlier, because every path fails an unmasked CRC bit well before the last leaf. The
+core test runs 32 noise attempts per size with eight RNTIs and the gate of METRIC_THR = 512, and each one ends as
+EARLY_STOP, so the gate stop never acts at this noise level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Noise only (N = 512, E = 864)
+     - Leaves (frozen, non-frozen)
+     - Op cycles
+     - Other cycles
+     - Average (cycles)
+   * - A = 40
+     - 122.0 (102.0, 20.0)
+     - 254.5
+     - 218.3
+     - 473
+   * - A = 140
+     - 115.4 (72.5, 42.9)
+     - 241.7
+     - 316.0
+     - 558
+
+With the earlier five-stage sorter the same attempts averaged 513 and 643 cycles. Of the other cycles at A = 140,
+the non-frozen leaves take about 240 and the frozen leaves about 73.
+
+At the top level (``make test``, the latency case of dv/tests/test_top.py) the noise-only attempts, which pass
+through the whole front end, average 481 cycles at A = 40 and 579 cycles at A = 140, and the longest clean attempt
+takes 649 cycles.
 
 Construction tables (kal_cons)
 ------------------------------
@@ -775,7 +807,7 @@ Leaf metrics and survivor sort
 ------------------------------
 
 A mixed or all-information leaf goes through two units. kal_leaf forms the extension metric of every pattern of every
-path, and kal_sort picks the best L extensions and ranks them. The pair takes LEAF_LATENCY + SORT_LATENCY = 6 cycles
+path, and kal_sort picks the best L extensions and ranks them. The pair takes LEAF_LATENCY + SORT_LATENCY = 4 cycles
 from the leaf LLRs to the survivors, and a new leaf can enter every cycle.
 
 Leaf metrics (kal_leaf)
@@ -795,7 +827,7 @@ selects 4095, so the metric saturates without a comparator.
 Survivor sort (kal_sort)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flat sort of 128 keys needs about 22 compare levels, which does not fit 5 cycles at the slow corner. We therefore prune
+A flat sort of 128 keys needs about 22 compare levels, which does not fit 3 cycles at the slow corner. We therefore prune
 inside each path first and merge across paths afterwards. The key within one path is the saturated extension metric and
 the pattern index, so each path's best eight patterns are exact, and the global best L are always among them.
 
@@ -806,20 +838,15 @@ the pattern index, so each path's best eight patterns are exact, and the global 
      - Work
      - Register
    * - 1
-     - 120 pairwise comparisons per path, and per pattern the count of valid patterns ahead of it (its rank)
-     - ranked_r
+     - 120 pairwise comparisons per path, per pattern the count of valid patterns ahead of it (its rank), and a
+       one-hot selection of ranks 0 to 7 of each path into a ranked list of eight
+     - g_path[l].pruned_r
    * - 2
-     - One-hot selection of ranks 0 to 7 of each path into a ranked list of eight
-     - pruned_r
-   * - 3
-     - Four merges of two ranked lists into the best eight
+     - Four merges of two ranked lists into the best eight, then two merges of their results
      - g_merge[0].merged_r
-   * - 4
-     - Two merges
-     - g_merge[1].merged_r
-   * - 5
+   * - 3
      - One merge, then the list size mask
-     - g_merge[2].merged_r (the outputs)
+     - g_merge[1].merged_r (the outputs)
 
 The comparisons of stage 1 are 10 bits wide. Every pattern metric of a path lies between its path metric and the path
 metric plus 508, and saturation only pulls values down to 4095, so two extensions of one path never differ by more than
@@ -839,19 +866,21 @@ Timing of a leaf:
 
 - i_ext_metric, i_ext_valid and i_list_log2 are sampled with i_valid in cycle t, and o_valid and the survivors appear
   in cycle t + SORT_LATENCY.
-- i_flush in cycle c drops the leaves that entered in cycles c - 4 to c. The result that is on the outputs in cycle c
+- i_flush in cycle c drops the leaves that entered in cycles c - 2 to c. The result that is on the outputs in cycle c
   is not withdrawn.
 - Survivor fields of ranks that are not valid carry no meaning, and o_surv_valid is low whenever o_valid is low.
 
-The parameter L (2, 4 or 8) sets the paths, the list length and the merge levels for reduced builds. A build with fewer
-merge levels delays its result so that SORT_LATENCY still holds at the ports.
+The parameter L (2, 4 or 8) sets the paths, the list length and the merge levels for reduced builds. Every register
+stage after the first takes up to two merge levels, the number that SORT_LATENCY = 3 needs at L = 8. A build with fewer
+merge levels (L = 4 and L = 2 need one merge stage) delays its result so that SORT_LATENCY still holds at the ports.
 
 Figures
 ~~~~~~~
 
 We synthesized both units with yosys and abc on the IHP SG13G2 slow-corner library (1.08 V, 125 C) and timed the netlists
-with OpenSTA at 10.4 ns, with 0.3 ns setup uncertainty and 1 ns input and output delays (``make synth-unit TOP=kal_sort``
-and ``TOP=kal_leaf``). The figures are before placement and carry no wire load, so some of the slack will go to wires.
+in OpenROAD at 10.4 ns, with 0.3 ns setup uncertainty and 1 ns input and output delays, after the pre-placement buffering
+of high-fanout nets (``make synth-unit TOP=kal_sort`` and ``TOP=kal_leaf``). The figures are before placement and carry
+no wire load, so some of the slack will go to wires.
 
 .. list-table::
    :header-rows: 1
@@ -861,26 +890,22 @@ and ``TOP=kal_leaf``). The figures are before placement and carry no wire load, 
      - Worst setup slack (ns)
    * - kal_leaf
      - 18,511
-     - 4.37
-   * - kal_sort stage 1 (ranks)
-     - 58,310 for the unit
-     - 4.44
-   * - kal_sort stage 2 (selection)
+     - 4.57
+   * - kal_sort stage 1 (ranks and selection)
+     - 59,741 for the unit
+     - 3.39
+   * - kal_sort stage 2 (two merge levels)
      -
-     - 7.78
-   * - kal_sort stage 3 (merge)
+     - 4.45
+   * - kal_sort stage 3 (merge and mask)
      -
-     - 5.38
-   * - kal_sort stage 4 (merge)
-     -
-     - 5.41
-   * - kal_sort stage 5 (merge and mask)
-     -
-     - 5.44
+     - 6.57
 
-Flops take 32 % of the area of kal_leaf (254,000 um2) and 28 % of kal_sort (752,000 um2), mostly the 2,176 bits of
-ranked_r. Every stage keeps more than 4 ns for wires. Ranks and selection in one cycle would leave about 2.7 ns, and two
-merges in one cycle about 1.3 ns, so a four-stage sorter is within reach if the leaf loop needs a cycle back.
+Flops take 32 % of the area of kal_leaf (254,000 um2) and 12 % of kal_sort (655,000 um2). Every stage keeps more than
+3.3 ns for wires. The five-stage sorter that this one replaces gave 4.70 ns for the ranks, 8.31 ns for the selection
+and 6.75 to 6.83 ns for the merges in the same flow, so joining ranks and selection costs about 1.3 ns and chaining
+two merges about 2.3 ns. With all three merge levels in one stage (SORT_LATENCY = 2) the worst slack was 2.18 ns, with
+1.6 ns of buffers on that path, and we keep the cycle as margin for wires.
 
 Verification
 ~~~~~~~~~~~~
@@ -977,8 +1002,8 @@ their rows, check flags and RNTI bits one cycle after that. The survivor cycle t
 constants only. The syndrome bit that each slot checks is reduced per parent from registers before the
 parent select, and an earlier payload slot of the same leaf flips it through one precomputed row bit. All
 four slots are then resolved in parallel, so the survivor cycle holds an 8:1 select and a few XOR and AND
-levels rather than four chained 24-bit reductions. The lookahead is valid 3 cycles after ``i_init`` or after a non-frozen leaf, well inside the
-8 cycles of the leaf loop, and an assertion checks it.
+levels rather than four chained 24-bit reductions. The lookahead is valid 3 cycles after ``i_init`` or after a non-frozen leaf, before the next
+non-frozen leaf update, which comes at least 5 cycles later, and an assertion checks it.
 
 Status and winner
 ~~~~~~~~~~~~~~~~~

@@ -73,8 +73,11 @@ module kal_dec
   localparam logic [PHASE_W-1:0] SURVIVOR_DELAY = PHASE_W'(SORT_LATENCY);
 
   // Attempt cycle bound per code length
+  // The bound allows the 8-cycle leaf budget rather than the actual leaf loop, so it stays 1,200 at N = 512 and
+  // does not move with SORT_LATENCY.
   localparam int unsigned WATCHDOG_MAX = 1200;
   localparam int unsigned WATCHDOG_MARGIN = 64;
+  localparam int unsigned WATCHDOG_LEAF = 8;
 
   function automatic int unsigned op_cycles(input int unsigned log2_n);
     int unsigned total;
@@ -87,7 +90,7 @@ module kal_dec
 
   function automatic int unsigned watchdog_limit(input int unsigned log2_n);
     int unsigned bound;
-    bound = op_cycles(log2_n) + (SORT_LATENCY + 3) * (1 << (log2_n - STAGE_LEAF)) + WATCHDOG_MARGIN;
+    bound = op_cycles(log2_n) + WATCHDOG_LEAF * (1 << (log2_n - STAGE_LEAF)) + WATCHDOG_MARGIN;
     return (bound > WATCHDOG_MAX) ? WATCHDOG_MAX : bound;
   endfunction
 

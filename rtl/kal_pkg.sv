@@ -187,7 +187,7 @@ package kal_pkg;
   // DECODER CORE INTERNALS
   localparam int unsigned CHUNK_W = 2;
   localparam int unsigned LEAF_LATENCY = 1;  // kal_leaf: leaf LLRs to extension metrics
-  localparam int unsigned SORT_LATENCY = 5;  // kal_sort: extensions to survivors, at most 5
+  localparam int unsigned SORT_LATENCY = 3;  // kal_sort: extensions to survivors, 3 or more
 
   typedef struct packed {
     logic               is_g;

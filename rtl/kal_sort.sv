@@ -19,7 +19,9 @@ module kal_sort
 );
 
   localparam int unsigned MERGE_LEVELS = $clog2(L);
-  localparam int unsigned STAGES = MERGE_LEVELS + 2;
+  localparam int unsigned MERGE_STAGES_MAX = SORT_LATENCY - 1;
+  localparam int unsigned MERGES_PER_STAGE = ($clog2(L_MAX) + MERGE_STAGES_MAX - 1) / MERGE_STAGES_MAX;
+  localparam int unsigned STAGES = 1 + (MERGE_LEVELS + MERGES_PER_STAGE - 1) / MERGES_PER_STAGE;
   localparam int unsigned PAD_STAGES = SORT_LATENCY - STAGES;
   localparam int unsigned RANK_W = PATTERN_W;
   localparam int unsigned WINDOW_W = LEAF_METRIC_W + 1;
@@ -137,6 +139,10 @@ module kal_sort
     $error("kal_sort supports L of 2, 4 or 8");
   end
 
+  if (STAGES > SORT_LATENCY) begin : g_bad_latency
+    $error("kal_sort needs at least %0d stages", STAGES);
+  end
+
   // STAGE VALIDS AND LIST SIZE
   logic [STAGES-1:0]                  stage_valid_r;
   logic [STAGES-2:0][LIST_LOG2_W-1:0] stage_list_log2_r;
@@ -147,44 +153,52 @@ module kal_sort
   end
 
   always_ff @(posedge clk) begin
-    stage_list_log2_r <= {stage_list_log2_r[STAGES-3:0], i_list_log2};
+    stage_list_log2_r[0] <= i_list_log2;
+    for (int s = 1; s < STAGES - 1; s++) stage_list_log2_r[s] <= stage_list_log2_r[s-1];
   end
 
-  // STAGE 1: RANKS WITHIN EACH PATH
-  ranked_t [L-1:0] ranked_r;
+  // STAGE 1: BEST PATTERNS OF EACH PATH
+  list_t [STAGES-1:0][L-1:0] stage_list;
 
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) ranked_r[l] <= rank_path(i_ext_metric[l], i_ext_valid[l]);
+  for (genvar l = 0; l < L; l++) begin : g_path
+    list_t pruned_r;
+
+    always_ff @(posedge clk) begin
+      pruned_r <= select_path(rank_path(i_ext_metric[l], i_ext_valid[l]), PATH_W'(l));
+    end
+
+    assign stage_list[0][l] = pruned_r;
   end
 
-  // STAGE 2: BEST PATTERNS OF EACH PATH
-  list_t [L-1:0] pruned_r;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < L; l++) pruned_r[l] <= select_path(ranked_r[l], PATH_W'(l));
-  end
-
-  // STAGES 3 AND LATER: MERGE TREE
-  list_t [MERGE_LEVELS:0][L-1:0] tree_level;
-  logic  [         L-1:0]        list_mask;
-
-  assign tree_level[0] = pruned_r;
+  // MERGE TREE
+  // Each register stage applies MERGES_PER_STAGE merge levels, so with SORT_LATENCY = 3 the first two levels share a
+  // stage and the last level has one of its own.
+  logic [L-1:0] list_mask;
 
   always_comb begin
     for (int r = 0; r < L; r++) list_mask[r] = r < (1 << stage_list_log2_r[STAGES-2]);
   end
 
-  for (genvar m = 0; m < MERGE_LEVELS; m++) begin : g_merge
-    localparam int unsigned LISTS = L >> (m + 1);
+  for (genvar j = 0; j < STAGES - 1; j++) begin : g_merge
+    localparam int unsigned FIRST = j * MERGES_PER_STAGE;
+    localparam int unsigned LAST = (FIRST + MERGES_PER_STAGE < MERGE_LEVELS) ? FIRST + MERGES_PER_STAGE - 1 :
+        MERGE_LEVELS - 1;
+    localparam int unsigned LISTS = L >> (LAST + 1);
 
     list_t [LISTS-1:0] merged;
     list_t [LISTS-1:0] merged_r;
 
+    // Merges in place: list a is written after lists 2a and 2a + 1 are read.
     always_comb begin
-      for (int a = 0; a < LISTS; a++) merged[a] = merge_lists(tree_level[m][2*a], tree_level[m][2*a+1]);
-      if (m == MERGE_LEVELS - 1) begin
-        for (int r = 0; r < L; r++) merged[0][r].valid = merged[0][r].valid && list_mask[r];
+      list_t [L-1:0] level;
+      level = stage_list[j];
+      for (int m = FIRST; m <= LAST; m++) begin
+        for (int a = 0; a < (L >> (m + 1)); a++) level[a] = merge_lists(level[2*a], level[2*a+1]);
       end
+      if (LAST == MERGE_LEVELS - 1) begin
+        for (int r = 0; r < L; r++) level[0][r].valid = level[0][r].valid && list_mask[r];
+      end
+      merged = level[LISTS-1:0];
     end
 
     always_ff @(posedge clk) begin
@@ -192,8 +206,8 @@ module kal_sort
     end
 
     always_comb begin
-      tree_level[m+1] = '0;
-      tree_level[m+1][LISTS-1:0] = merged_r;
+      stage_list[j+1] = '0;
+      stage_list[j+1][LISTS-1:0] = merged_r;
     end
   end
 
@@ -202,14 +216,14 @@ module kal_sort
 
   // Builds with a shorter list delay the result, so SORT_LATENCY holds at the ports.
   if (PAD_STAGES == 0) begin : g_direct
-    assign survivors = tree_level[MERGE_LEVELS][0];
+    assign survivors = stage_list[STAGES-1][0];
     assign o_valid   = stage_valid_r[STAGES-1];
   end else begin : g_pad
     list_t [PAD_STAGES-1:0] delay_r;
     logic  [PAD_STAGES-1:0] delay_valid_r;
 
     always_ff @(posedge clk) begin
-      delay_r[0] <= tree_level[MERGE_LEVELS][0];
+      delay_r[0] <= stage_list[STAGES-1][0];
       for (int d = 1; d < PAD_STAGES; d++) delay_r[d] <= delay_r[d-1];
     end
 

@@ -1,3 +1,4 @@
+from collections import Counter
 from pathlib import Path
 
 import numpy as np
@@ -26,11 +27,13 @@ LEAVES_MAX = PARAMS["LEAVES_MAX"]
 K_MAX_DL = PARAMS["K_MAX_DL"]
 ABORTED = km.STATUS["ABORTED"]
 HIT = km.STATUS["HIT"]
+STATUS_NAMES = {value: name for name, value in km.STATUS.items()}
 METRIC_THR = 512
 SHADOW_MARGIN = 64
 ABORT_LIMIT = 16
 LATENCY_TARGET = 1200
 NOISE_TARGET = 600
+NOISE_ATTEMPTS = 32
 RNTIS = (0x1234, 0xBEEF, 0x0001, 0x7FFF, 0x8000, 0x4A4A, 0x0F0F, 0xC3C3)
 
 
@@ -194,7 +197,7 @@ def latency_cases():
     for a_len in (40, 140):
         code = build_code(a_len, 864)
         noise += [Case(f"noise latency A={a_len} #{i}", code, frame)
-                  for i, frame in enumerate(noise_channel(rng, code, 8))]
+                  for i, frame in enumerate(noise_channel(rng, code, NOISE_ATTEMPTS))]
     return clean, noise
 
 
@@ -209,10 +212,11 @@ class Bench:
         self.result = None
         self.cycle = 0
         self.reads = 0
+        self.op_cycles = 0
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
         dut.rst_n.value = 0
         dut.i_start.value = 0
         dut.i_abort.value = 0
@@ -250,6 +254,7 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            self.op_cycles += int(dut.u_dec.o_op_valid.value)
             if int(dut.o_trace_valid.value):
                 self.traces.append(TRACE.unpack(dut.o_trace.value))
             if int(dut.o_done.value):
@@ -262,6 +267,7 @@ class Bench:
         self.traces = []
         self.result = None
         self.reads = 0
+        self.op_cycles = 0
         waited = 0
         await FallingEdge(dut.clk)
         while not int(dut.o_idle.value):
@@ -356,6 +362,7 @@ async def run_cases(dut, cases):
     await bench.start()
     failures = []
     cycles = {}
+    profiles = {}
     hangs = 0
     for case in cases:
         problem = await bench.run(case, bound_for(case.code))
@@ -374,11 +381,14 @@ async def run_cases(dut, cases):
             continue
         errors = compare(case, bench.traces, bench.result, bench.abort_latency)
         cycles[case.name] = bench.result["cycles"]
+        frozen = sum(1 for trace in bench.traces if trace["frozen"])
+        profiles[case.name] = {"status": bench.result["status"], "frozen": frozen,
+                               "non_frozen": len(bench.traces) - frozen, "op_cycles": bench.op_cycles}
         if errors:
             failures.append(f"{case.name}: " + "; ".join(errors[:3]))
         dut._log.info(f"{case.name}: status {bench.result['status']} (model {case.expected['status']}), "
                       f"{bench.result['cycles']} cycles, {'FAIL' if errors else 'ok'}")
-    return failures, cycles
+    return failures, cycles, profiles
 
 
 def report(dut, failures, total):
@@ -390,21 +400,21 @@ def report(dut, failures, total):
 @cocotb.test()
 async def core_regression(dut):
     cases = regression_cases()
-    failures, _ = await run_cases(dut, cases)
+    failures, _, _ = await run_cases(dut, cases)
     report(dut, failures, len(cases))
 
 
 @cocotb.test()
 async def core_abort(dut):
     cases = abort_cases()
-    failures, _ = await run_cases(dut, cases)
+    failures, _, _ = await run_cases(dut, cases)
     report(dut, failures, len(cases))
 
 
 @cocotb.test()
 async def core_latency(dut):
     clean, noise = latency_cases()
-    failures, cycles = await run_cases(dut, clean + noise)
+    failures, cycles, profiles = await run_cases(dut, clean + noise)
     for case in clean:
         if case.name in cycles:
             dut._log.info(f"{case.name}: {cycles[case.name]} cycles per attempt")
@@ -412,11 +422,19 @@ async def core_latency(dut):
                 failures.append(f"{case.name}: {cycles[case.name]} cycles > {LATENCY_TARGET}")
     for a_len in (40, 140):
         measured = [cycles[c.name] for c in noise if c.code.a == a_len and c.name in cycles]
-        if len(measured) < 8:
+        if len(measured) < NOISE_ATTEMPTS:
             failures.append(f"noise-only A={a_len}: only {len(measured)} attempts measured")
             continue
         average = sum(measured) / len(measured)
         dut._log.info(f"noise-only A={a_len}: average {average:.0f} cycles over {len(measured)} attempts")
+        runs = [profiles[c.name] for c in noise if c.code.a == a_len and c.name in profiles]
+        outcomes = Counter(STATUS_NAMES[run["status"]] for run in runs)
+        frozen = sum(run["frozen"] for run in runs) / len(runs)
+        non_frozen = sum(run["non_frozen"] for run in runs) / len(runs)
+        op_cycles = sum(run["op_cycles"] for run in runs) / len(runs)
+        dut._log.info(f"noise-only A={a_len}: {frozen + non_frozen:.1f} leaves ({frozen:.1f} frozen, "
+                      f"{non_frozen:.1f} non-frozen), {op_cycles:.1f} op cycles, {average - op_cycles:.1f} other "
+                      f"cycles, outcomes {dict(outcomes)}")
         if average > NOISE_TARGET:
             failures.append(f"noise-only A={a_len}: average {average:.0f} cycles > {NOISE_TARGET}")
     report(dut, failures, len(clean) + len(noise))

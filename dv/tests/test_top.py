@@ -903,9 +903,7 @@ TOP_TESTS = ["pdcch_mix", "k_above_resolved_e", "attempt_malformed_al_code", "pd
 
 
 # Known issues: each stays in the suite and is reported as an expected failure until it passes
-KNOWN_ISSUES = {
-    "latency": "noise-only average at A=140 is above 600 cycles (README, Known issues)",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.top
