@@ -20,100 +20,100 @@ on its own, and they carry the same columns.
    * - R1
      - Noise-only attempts at A = 140, AL 8, N = 512, L = 8 and eight RNTIs average 633 to 650 cycles, above the 600-cycle target. The unmasked CRC bits sit in leaves 95 to 123, and failed paths stay in the list.
      - serious
-     - An exact gate stop ends the attempt as GATED once the best unfailed absolute metric exceeds (METRIC_THR x E) >> 8, and the non-frozen leaf loop takes 8 cycles or fewer.
-     - not yet covered
+     - An exact gate stop ends the attempt as GATED once the best unfailed absolute metric exceeds (METRIC_THR x E) >> 8, and the non-frozen leaf loop takes 5 or 6 cycles with a three-stage sorter.
+     - test_top.py::latency and test_core.py::core_latency (noise-only averages at A = 40 and 140), test_model_scl.py::test_gate_stop_never_changes_outcome
    * - R2
      - A 128-to-8 sort in 4 stages needs 22 compare levels of 20-bit keys, about 43 ns at the slow corner.
      - serious
-     - At most 5 stages, with per-path pruning on the 9-bit leaf metric before the cross-path merge, confirmed by an early synthesis of kal_sort.
-     - not yet covered
+     - Per-path pruning on a narrow compare window before the cross-path merge. The sorter now has 3 stages, confirmed by synthesis of kal_sort.
+     - test_sort.py (ties, invalid extensions, list sizes 2, 4 and 8), stage timing by ``make synth-unit TOP=kal_sort``
    * - R3
      - Seeding the PBCH syndrome with the 24-ones DCI prefix offsets its CRC by 0x535DE9 at A = 32, so every PBCH decode fails.
      - serious
      - The ones prefix applies to PDCCH only, and the PBCH syndrome starts at zero.
-     - not yet covered
+     - test_top.py::pbch_round_trip, test_srch.py::test_pbch, test_list.py::pbch_seed_zero
    * - R4
      - With the deadline counted from job start and DEADLINE_TICKS = 1, a job posted one slot ahead starts before its data and every job of every slot is SKIPPED.
      - serious
      - The deadline counts from bank completion, a job waiting for its bank does not hold the engine, and WAIT_TICKS ends a job whose bank never comes with STALE_SLOT.
-     - not yet covered
+     - test_top.py::slots_ahead_and_loss, test_jobq.py::jobq_stale_slot
    * - R5
      - A packet counter as bank tag shifts every later job onto the next slot's data after one lost packet, and a stale DCI passes as HIT because the PDCCH CRC does not depend on the slot.
      - serious
      - The slot number arrives on ``tuser`` with the first beat, banks match by equality and expire at their deadline.
-     - not yet covered
+     - test_top.py::slots_ahead_and_loss, test_llr_in.py::bank_selection
    * - R6
      - A UCI job with E = 8,192 whose consumer holds ``tready`` low after beat 100 cannot retire, and every decode job waits behind it. Abort cannot free it because ``tvalid`` may not drop.
      - serious
      - An 8,192-bit output buffer, the job retires once its packet is buffered, and a UCI job is dispatched only after the previous packet has left.
-     - not yet covered
+     - test_top.py::uci_stall, test_jobq.py::jobq_uci_stall, test_enc.py::long_stall
    * - R7
      - The N = 32 case with a single non-frozen leaf needs K of 4 or less, which no CRC-24 mode reaches at the top level.
      - serious
      - The decoder core accepts any K from 1 to N and runs the case in its own testbench. The known-issues list states the top-level gap.
-     - not yet covered
+     - test_core_smoke.py::nocrc_single_leaf, test_core.py::core_regression. No top-level mode reaches it (known issue).
    * - R8
      - An error on the descriptor beat that holds the result address leaves nowhere to write the result.
      - minor
      - Nothing is written, the ring, index and address are logged, the cause is counted, the interrupt is raised and the consumer index steps.
-     - not yet covered
+     - test_jobq.py::jobq_fetch_error_each_beat. No top-level test (known issue).
    * - R9
      - UCI with CRC-6 at A = 12, K = 18, E = 18 selects N = 32 with 14 shortened positions, which leaves 18 positions for 21 bits.
      - minor
      - E must be at least K + n_PC, otherwise the job is MALFORMED.
-     - not yet covered
+     - test_enc.py::pc_bits (E = K + 3), test_jobq.py::jobq_malformed (E below K + n_PC)
    * - R10
      - A 16-entry hit table cannot hold the 48 hits a full candidate list can produce.
      - minor
      - The hit table has 48 entries, one per possible attempt.
-     - not yet covered
+     - test_srch.py::test_48_hits, test_top.py::capacity
    * - R11
      - AL 8 at CCE 0 with metric 60 listed before AL 16 at CCE 0 with metric 80: the AL 16 hit is better (60 x 1,728 > 80 x 864) yet was reported DUPLICATE.
      - minor
      - Records are held to the end of the job, the better member of a group is HIT and the others are DUPLICATE naming it.
-     - not yet covered
+     - test_srch.py dedup tests in both list orders, test_top.py::corners
    * - R12
      - A better-metric path that failed an unmasked CRC bit but whose masked bits match another RNTI would be reported as a false DCI.
      - minor
      - An unmasked mismatch clears the mask, and the winner is taken among unfailed paths.
-     - not yet covered
+     - test_list.py::failed_path_with_other_rnti, test_top.py::corners
    * - R13
      - At K = 64, N = 512 a frozen leaf that writes no partial sums leaves a stale stage-2 row from an earlier non-frozen leaf for a later combine.
      - minor
      - An all-frozen leaf writes a zero codeword into each path's own row.
-     - not yet covered
+     - test_core.py::core_regression (per-leaf trace at several K), test_top.py::pdcch_mix and ::pdcch_random
    * - R14
      - The K = 164 latency estimate of 750 cycles disagrees with the plan's own op costs, which give 777.
      - minor
      - The estimate reads 780 cycles before start and end overhead.
-     - not yet covered
+     - test_top.py::latency, test_core.py::core_latency
    * - R15
      - kal_tree alone needs about 200,000 to 260,000 cells and kal_sort well over 50,000, above the first cell estimate.
      - minor
      - The estimate is 400,000 to 550,000 cells, and place and route runs kal_tree and kal_sort at reduced sizes.
-     - not yet covered
+     - ``make synth-unit`` per unit. The whole-design ``make synth`` has not completed (known issue).
    * - R16
      - The 2048x64 SRAM's slow-corner clock-to-output of about 9.05 ns leaves about 1 ns of the 10.4 ns period.
      - minor
      - kal_ram_1p registers the read data, so a bank read takes two cycles.
-     - not yet covered
+     - test_ram_wrappers.py (two-cycle read), macro read path timed by ``make synth-unit TOP=kal_llr_in``
    * - S1
      - Near RNTI: a better path passes every unmasked CRC bit and fails only on the RNTI, while a worse path with the same payload matches a listed RNTI in its masked bits, so a DCI meant for another terminal passes.
      - serious
      - Shadow rule with a margin: such an attempt is NO_HIT with the SHADOWED flag when the better path's metric is at least SHADOW_MARGIN (reset value 16) below the winner's. The first, unconditional rule also rejected correct frames whose masked CRC bits had taken a noise error, and in the model (``make accuracy``) it cost about 0.3 dB at AL2 and 0.4 dB at AL8 on its own, and 0.5 dB at AL8 together with the former gate of 384.
-     - not yet covered
+     - test_list.py::near_rnti_shadow and ::near_rnti_margin, test_core.py::core_regression (near RNTI cases), test_srch.py::test_shadow_margin, ``make false-detection`` (near-RNTI category)
    * - S2
      - Packet loss cascade: a lost packet leaves its job waiting while later packets arrive, so the job and every job behind it run into WAIT_TICKS one after another and the later slots miss their deadlines.
      - serious
      - A waiting job ends STALE_SLOT at once when a bank that is filling or READY carries a later slot number in 16-bit modular order.
-     - not yet covered
+     - test_top.py::slots_ahead_and_loss, test_jobq.py::jobq_stale_slot
    * - S3
      - Sparse candidate: heavy puncturing or erased CCEs leave fewer nonzero recovered LLRs than information bits, and the list decoder can still find a path that passes the CRC.
      - minor
      - An attempt whose nonzero recovered LLR count is below K is ERASED and not decoded.
-     - not yet covered
+     - test_rrec.py (nonzero count), test_srch.py::test_candidate_walk, ``make false-detection`` (sparse category)
    * - S4
      - Abort with a waiting job: CTRL.ABORT ends the running job while a fetched job waits for its bank, and the waiting job would later run although software had aborted.
      - minor
      - Abort ends the running job and the waiting job as ABORTED, each with its result written, and CTRL.ENABLE reads 1 until every result write has its response.
-     - not yet covered
+     - test_top.py::abort_waiting, test_jobq.py::jobq_abort_waiting
