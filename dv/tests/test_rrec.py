@@ -128,6 +128,7 @@ class Bench:
             dut.i_llr_valid.value = 1
             dut.i_llr.value = nllr_word(llr[LLRS_PER_BEAT * beat:LLRS_PER_BEAT * (beat + 1)])
             await FallingEdge(dut.clk)
+            assert dut.o_idle.value == 0, "idle while an attempt takes its LLRs"
         dut.i_llr_valid.value = 0
 
     async def wait_done(self):
@@ -136,7 +137,9 @@ class Bench:
                 nz = int(self.dut.o_nz.value)
                 erased = int(self.dut.o_erased.value)
                 await FallingEdge(self.dut.clk)
+                assert self.dut.o_idle.value == 1, "not idle the cycle after done"
                 return nz, erased
+            assert self.dut.o_idle.value == 0, "idle before the attempt is done"
             await FallingEdge(self.dut.clk)
         raise AssertionError("no done pulse")
 
