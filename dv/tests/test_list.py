@@ -611,6 +611,11 @@ async def two_rntis_on_two_paths(dut):
     _, final = await run_attempt(bench, rng, att, frozen, order, Targets(rng, targets, (150, 508)))
     assert final["status"] == HIT and final["rnti_idx"] == 3 and final["multi"] == 1, final
 
+    # One path passing with all eight RNTIs, when the descriptor lists one value eight times
+    att["rnti"] = [rnti[3]] * RNTI_MAX
+    _, final = await run_attempt(bench, rng, att, frozen, order, Targets(rng, targets, (150, 508)))
+    assert final["status"] == HIT and final["rnti_idx"] == 0 and final["multi"] == 1, final
+
 
 @cocotb.test()
 async def near_rnti_shadow(dut):
