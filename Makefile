@@ -113,5 +113,6 @@ false-detection:
 	$(PYTHON) dv/stats.py false-detection
 
 include syn/unit.mk
+include syn/synth.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk

@@ -2,7 +2,15 @@ set top $::env(TOP)
 set out $::env(OUT_DIR)
 set liberty $::env(LIBERTY)
 
+# The SRAM macros stay black boxes, with their ports taken from the macro Liberty files
+set macro_liberty {}
+if {[info exists ::env(MACRO_LIBERTY)]} {
+  set macro_liberty $::env(MACRO_LIBERTY)
+}
 yosys read_liberty -lib $liberty
+foreach macro $macro_liberty {
+  yosys read_liberty -lib $macro
+}
 yosys read_slang -DSYNTHESIS -f rtl/$top.f --top $top
 yosys hierarchy -check -top $top
 yosys proc

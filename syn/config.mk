@@ -1,0 +1,38 @@
+KALMIA_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+UNIT_FILES := $(shell cat $(KALMIA_HOME)/rtl/$(UNIT).f)
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(addprefix $(KALMIA_HOME)/,$(UNIT_FILES))
+export SDC_FILE = $(KALMIA_HOME)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# kal_tree and kal_sort exceed 40,000 cells at full size, so their layout runs with four paths (and N = 64 for kal_tree)
+PNR_PARAMS_kal_tree ?= L 4 LOG_N_MAX 6
+PNR_PARAMS_kal_sort ?= L 4
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
+
+# SRAM MACROS
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+KAL_MACROS := $(if $(filter rtl/kal_ram_1p.sv,$(UNIT_FILES)),RM_IHPSG13_1P_2048x64_c2_bm_bist) \
+  $(if $(filter rtl/kal_ram_2p.sv,$(UNIT_FILES)),RM_IHPSG13_2P_256x32_c2_bm_bist)
+ifneq ($(strip $(KAL_MACROS)),)
+export ADDITIONAL_LEFS = $(foreach macro,$(KAL_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(KAL_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_LIBS = $(foreach macro,$(KAL_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS = $(ADDITIONAL_LIBS)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(KAL_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(KAL_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export PDN_TCL = $(KALMIA_HOME)/syn/pdn.tcl
+endif
+
+# FLOORPLAN AND TIMING
+export CORE_UTILIZATION ?= 40
+export CORE_MARGIN = 20
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100
