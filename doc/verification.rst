@@ -11,6 +11,10 @@ value comes from the model, from py3gpp, or from a small reference written in
 the test from the specification. No expected value is read back from the
 design.
 
+CI runs ``make ci``, which is ``lint``, ``elab``, ``test``, ``coverage``,
+``formal`` and ``mutants`` in that order. The coverage target runs the whole
+suite a second time on coverage builds.
+
 A test is named here as file and cocotb test, for example
 ``test_list.py::two_rntis_on_two_paths``. pytest runs each file's cocotb tests
 from one node per build configuration, and the top-level tests from one node
@@ -294,7 +298,8 @@ Review findings
        The top-level gap stays in the known-issues list.
    * - R8
      - test_jobq.py::jobq_fetch_error_each_beat. A top-level test with a read
-       error on each descriptor beat is not yet covered.
+       error on each descriptor beat is not covered, because the AXI memory model
+       of the testbench cannot return error responses.
    * - R9
      - test_enc.py::pc_bits (E = K + 3), test_jobq.py::jobq_malformed (E below
        K + n_PC)
@@ -501,10 +506,28 @@ Every cover point above was hit at least once in that run.
 Mutants
 -------
 
-Thirty one-line RTL faults are drawn with ``shuf`` across the units, half of
-them in control logic, and each is run against the test named in its row. The
-table of old text, new text and the catching test is kept under
-``dv/mutants``, and a surviving mutant gets a new test or an equivalence proof.
+The mutants are deliberate test bugs. ``dv/mutants/draw.py`` drew thirty
+one-line RTL faults once with ``shuf`` across the units, fifteen in control
+logic and fifteen in datapath, and picked each fault from a fixed list of
+operators. The table ``dv/mutants/mutants.csv`` holds the old text, the new
+text and the test that must catch each one, and it was committed before any
+run. ``make mutants`` applies each row to its own copy under
+``build/mutants`` and runs the row's test there. A build error or a
+wall-clock time-out is never a kill, while the testbench's own cycle watchdog
+is.
+
+- Row 13 left the table because a later timing fix removed its line, and a
+  second draw with a new seed added rows 31 and 32, so the table has 31 rows.
+- Row 10 (the rate recovery idle flag) and row 20 (a winner that keeps every
+  RNTI alive) survived the first run. Each got a new check: test_rrec.py now
+  requires ``o_idle`` low from start to done, and
+  test_list.py::two_rntis_on_two_paths runs a descriptor that lists one RNTI
+  eight times. Both are killed now.
+- Row 21 is waived in ``dv/mutants/waived.csv``. It changes the default of
+  ``win_path_r`` in kal_list, which the one-hot winner select always
+  overwrites at the same clock edge, so no output can change.
+
+In the last run every other row was killed by its test.
 
 Not run in CI
 -------------

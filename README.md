@@ -1,0 +1,135 @@
+# Kalmia-SCL
+
+Kalmia-SCL is a polar codec IP block for the control channels of a 5G NR non-terrestrial terminal. It decodes PDCCH
+by blind search and PBCH with a CRC-aided successive-cancellation list decoder (list size 8, 4 or 2, 4-bit leaves),
+and it encodes uplink UCI. The RTL is hand-written SystemVerilog for IHP SG13G2 at a single 96 MHz clock.
+
+```
+ s_axil ──► kal_regs ── config, counters, slot tick, irq
+ m_axi  ◄─► kal_jobq ── job ──► kal_srch ── attempt ──► kal_cons ── tables ─────────────┐
+               ▲                   │  └───────────────► kal_llr_in ─► kal_rrec ─┐       │
+               │ records, hits     │                    ▲ s_axis_llr            ▼       ▼
+               └───────────────────◄── outcome ── kal_core (kal_dec, kal_tree, kal_leaf, kal_sort, kal_list)
+               └── UCI job ──► kal_enc ──► m_axis_uci
+```
+
+## Features
+
+- PDCCH blind search of up to 48 candidates per job against up to eight RNTIs, with per-candidate checks, duplicate
+  hits from nested candidates settled at the end of the job, and a shadow rule against DCIs of other terminals whose
+  RNTI is close to ours.
+- PBCH decode with payload descrambling and de-interleaving, and UCI encode (CRC-6 with PC bits or CRC-11, rate
+  matching with the channel interleaver) into an 8,192-bit buffer drained onto a 32-bit AXI4-Stream.
+- List size 8, 4 or 2 per job, N from 32 to 512 for decode and up to 1,024 for encode, repetition, puncturing and
+  shortening, all selected at run time in one design.
+- Slot ingest into two SRAM banks with per-CCE erasure flags and per-candidate normalization to 6-bit sign-magnitude.
+- Early stop when every path has failed its CRC, an exact metric gate, slot-tick deadlines, stale-slot handling and a
+  software abort that ends every fetched job with a result.
+- AXI4-Lite registers with a level interrupt and per-cause saturating error counters (`include/kal_regs.h`).
+
+The ports, registers, memory formats and the exact arithmetic are specified in `doc/interface.rst`. The
+microarchitecture is in `doc/design.rst`, the test plan in `doc/verification.rst`, and the findings of the plan
+reviews in `doc/design_review.rst`.
+
+## Build and test
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make ci
+```
+
+`make ci` runs `lint` (format check, Verilator `-Wall` and slang on every file list in `rtl/`), `elab` (Yosys with
+`read_slang`, failing on a latch, combinational loop, undriven or multiply driven net), `test` (cocotb on Verilator
+through pytest), `coverage`, `formal` and `mutants`. `.ci/run` installs the pinned Python packages of
+`dv/requirements.txt` into a virtual environment. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
+Verible must be on `PATH`. The targets `accuracy` and `false-detection` run the statistical measurements on the model,
+and `synth-unit TOP=<unit>` synthesizes one unit against the slow-corner library of the PDK. None of these three runs
+in CI.
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, one file list per top (`rtl/kal_top.f` is the whole block), and `gen_kal_tables.py`, the generator of `kal_tables_pkg.sv` |
+| `dv/model/` | bit-exact reference model `kal_model` and the floating-point CA-SCL peer |
+| `dv/tests/` | unit and top-level tests; `dv/tb/` test harness tops; `dv/sim_models/` our models of the SRAM macros |
+| `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage points and exclusions, and the table of deliberate test bugs |
+| `doc/` | specification, design, verification plan and design review |
+| `syn/` | synthesis and layout scripts |
+| `include/` | register header |
+
+py3gpp 0.6.0 is the independent peer for the construction tables, CRC, polar encoding, repetition rate matching and
+PBCH (`nrBCH`, `nrBCHDecode`). It has no puncturing, shortening, channel interleaver or PC bits, and its
+`nrRateMatchPolar` and `nrRateRecoverPolar` stop the process outside repetition, so the model implements those from
+3GPP TS 38.212 clause 5.4.1 and never calls py3gpp there. Its `nrPolarDecode` is a min-sum SC decoder that ignores the
+list size, so the floating-point CA-SCL peer is the model's own decoder on py3gpp's construction, checked to equal
+`nrPolarDecode` bit for bit at list size 1.
+
+## Measured results
+
+Every figure names the make target that measured it. The targets of the requirements are given beside each.
+
+| Figure | Measured | Target | Target of make |
+|---|---|---|---|
+| Longest attempt, N=512, L=8, eight RNTIs, A from 12 to 140 | 649 cycles | 1,200 | `test` |
+| Noise-only average, same settings, A=40 / A=140 | 481 / 579 cycles | 600 | `test` |
+| 48 attempts, from the slot's last LLR beat to the first result beat | 31,407 cycles | 67,200 | `test` |
+| Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
+| Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
+| False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 49,998 | 1 in 50,000 | `false-detection` |
+| RTL line and branch coverage, 46 cover points all hit | 99.2% / 98.8% | 90% | `coverage` |
+| Mutants killed (31 rows, one waived as equivalent) | 30 | all but two waived | `mutants` |
+
+The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
+false-detection run draws its near-RNTI attempts from RNTIs that differ from a listed one in the low four bits.
+
+`make formal` proves with SymbiYosys, at N=32 and L=4, that after every leaf kal_list holds exactly min(L, distinct
+prefixes) active paths with distinct decision vectors, that every pointer of an active path names a row an ancestor
+wrote, and that the best metric is 0 (k-induction, so for every depth). For kal_jobq it checks, bounded to 22
+cycles, that every consumer step carries exactly one result or one logged fetch error.
+
+Unit synthesis at the slow corner (1.08 V, 125 C) at 96 MHz, before placement and without wire load, after
+pre-placement buffering (`make synth-unit TOP=<unit>`):
+
+| Unit | Cells | Worst setup slack |
+|---|---|---|
+| kal_regs | 3,779 | +4.64 ns |
+| kal_jobq | 23,470 | +1.75 ns |
+| kal_llr_in | 21,820 | +0.76 ns (SRAM read) |
+| kal_rrec | 61,109 | +5.39 ns |
+| kal_cons | 88,665 | +2.27 ns |
+| kal_tree | 311,204 | +1.77 ns |
+| kal_leaf | 18,511 | +4.57 ns |
+| kal_sort | 59,741 | +3.39 ns |
+| kal_list | 78,647 | +3.21 ns |
+| kal_srch | 84,071 | +1.42 ns |
+| kal_enc | 44,026 | +1.26 ns |
+| kal_core | 444,256 | +3.95 ns |
+
+## Known issues
+
+- `make pnr` has not been run, so there is no routed layout, no fast-corner timing and no gate-level test of a
+  netlist. The slow-corner hold of the flops that drive the SRAM macro inputs is short by 0.60 to 0.74 ns before
+  clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`). This is left to hold repair in layout.
+  The layout configuration runs kal_tree at L=4, N=64 and kal_sort at L=4 because both exceed 40,000 cells.
+- The whole-block `make synth` has only run on an earlier version of the RTL, before the timing fixes of kal_rrec and
+  kal_enc. It gave 765,804 cells, above the 400,000 to 550,000 that the architecture estimates, and failed timing on
+  the kal_rrec paths fixed since. kal_tree alone is 311,204 cells against its estimate of 200,000 to 260,000.
+- SHADOW_MARGIN trades accuracy against near-RNTI rejection. Near-RNTI DCIs whose RNTI differs from a listed one in a
+  single bit anywhere passed 2 times in 10,000 attempts at the reset value 16
+  (`python dv/stats.py false-detection --categories near-rnti --near-bits 0 --chunk 25`). A margin of 0 blocks them
+  all, and in runs of `dv/stats.py accuracy` with the margin scanned it cost about 0.3 dB at AL2 and 0.4 dB at AL8.
+- No top-level test applies AXI error responses, because the AXI memory model of the testbench cannot return them.
+  Descriptor, candidate-list, payload and result-write errors are tested on kal_jobq alone.
+- No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode
+  carries CRC-24. The decoder-core testbench runs that case.
+- The top-level tests run one UCI job. UCI encoding over its range runs in the kal_enc unit test.
+- The prepare of the next attempt does not hide behind a decode shorter than itself. An AL1 attempt at N=64 decodes in
+  129 cycles, and an AL16 prepare after it leaves the core idle for 142 cycles (`make test`, test_srch.py).
+- The kal_jobq proof is bounded at 22 cycles, which covers a descriptor fetch and a header-only result but not a whole
+  decode job. The cycle bound of every attempt is asserted in simulation and not proved.
+- The kal_list test runs on one fixed random-initialization seed, because Verilator evaluates clocked assertions at
+  time 0 on random inputs before reset can be driven.
+- In the decoder core's no-CRC test mode, a code at N=512 with more than about 120 non-frozen leaves would exceed the
+  1,200-cycle watchdog bound. No top-level mode can start such an attempt.
+- `make ci` takes about an hour on 8 cores, above the half hour that CI aims at. Most of it is the second, coverage
+  run of the tests and the mutant builds.
