@@ -100,7 +100,7 @@ on its own, and they carry the same columns.
    * - S1
      - Near RNTI: a better path passes every unmasked CRC bit and fails only on the RNTI, while a worse path with the same payload matches a listed RNTI in its masked bits, so a DCI meant for another terminal passes.
      - serious
-     - Shadow rule with a margin: such an attempt is NO_HIT with the SHADOWED flag when the better path's metric is at least SHADOW_MARGIN (reset value 16) below the winner's. The first, unconditional rule also rejected correct frames whose masked CRC bits had taken a noise error, and in the model (``make accuracy``) it cost about 0.3 dB at AL2 and 0.4 dB at AL8 on its own, and 0.5 dB at AL8 together with the former gate of 384.
+     - Shadow rule with a margin: such an attempt is NO_HIT with the SHADOWED flag when the better path's metric is at least SHADOW_MARGIN (reset value 16) below the winner's. The first, unconditional rule also rejected correct frames whose masked CRC bits had taken a noise error, and in model runs of ``dv/stats.py accuracy`` with the rule switched it cost about 0.3 dB at AL2 and 0.4 dB at AL8 on its own, and 0.5 dB at AL8 together with the former gate of 384.
      - test_list.py::near_rnti_shadow and ::near_rnti_margin, test_core.py::core_regression (near RNTI cases), test_srch.py::test_shadow_margin, ``make false-detection`` (near-RNTI category)
    * - S2
      - Packet loss cascade: a lost packet leaves its job waiting while later packets arrive, so the job and every job behind it run into WAIT_TICKS one after another and the later slots miss their deadlines.
