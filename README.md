@@ -131,5 +131,5 @@ pre-placement buffering (`make synth-unit TOP=<unit>`):
   time 0 on random inputs before reset can be driven.
 - In the decoder core's no-CRC test mode, a code at N=512 with more than about 120 non-frozen leaves would exceed the
   1,200-cycle watchdog bound. No top-level mode can start such an attempt.
-- `make ci` takes about an hour on 8 cores, above the half hour that CI aims at. Most of it is the second, coverage
-  run of the tests and the mutant builds.
+- `make ci` took 34 minutes through `.ci/run` on 8 cores, above the half hour that CI aims at. Most of it is the
+  second, coverage run of the tests and the mutant builds.
