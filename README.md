@@ -111,9 +111,10 @@ pre-placement buffering (`make synth-unit TOP=<unit>`):
   netlist. The slow-corner hold of the flops that drive the SRAM macro inputs is short by 0.60 to 0.74 ns before
   clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`). This is left to hold repair in layout.
   The layout configuration runs kal_tree at L=4, N=64 and kal_sort at L=4 because both exceed 40,000 cells.
-- The whole-block `make synth` has only run on an earlier version of the RTL, before the timing fixes of kal_rrec and
-  kal_enc. It gave 765,804 cells, above the 400,000 to 550,000 that the architecture estimates, and failed timing on
-  the kal_rrec paths fixed since. kal_tree alone is 311,204 cells against its estimate of 200,000 to 260,000.
+- `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
+  above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
+  estimate of 200,000 to 260,000. The whole-block timing has only been read on an earlier version of the RTL, where
+  it failed on the kal_rrec paths that have been fixed since.
 - SHADOW_MARGIN trades accuracy against near-RNTI rejection. Near-RNTI DCIs whose RNTI differs from a listed one in a
   single bit anywhere passed 2 times in 10,000 attempts at the reset value 16
   (`python dv/stats.py false-detection --categories near-rnti --near-bits 0 --chunk 25`). A margin of 0 blocks them
