@@ -104,6 +104,7 @@ pre-placement buffering (`make synth-unit TOP=<unit>`):
 | kal_srch | 84,071 | +1.42 ns |
 | kal_enc | 44,026 | +1.26 ns |
 | kal_core | 444,256 | +3.95 ns |
+| kal_top (`make synth`) | 762,570 | +0.76 ns |
 
 ## Known issues
 
@@ -113,8 +114,8 @@ pre-placement buffering (`make synth-unit TOP=<unit>`):
   The layout configuration runs kal_tree at L=4, N=64 and kal_sort at L=4 because both exceed 40,000 cells.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
-  estimate of 200,000 to 260,000. The whole-block timing has only been read on an earlier version of the RTL, where
-  it failed on the kal_rrec paths that have been fixed since.
+  estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
+  hold by 0.74 ns into the SRAM macro inputs.
 - SHADOW_MARGIN trades accuracy against near-RNTI rejection. Near-RNTI DCIs whose RNTI differs from a listed one in a
   single bit anywhere passed 2 times in 10,000 attempts at the reset value 16
   (`python dv/stats.py false-detection --categories near-rnti --near-bits 0 --chunk 25`). A margin of 0 blocks them
