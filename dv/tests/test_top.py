@@ -902,14 +902,7 @@ TOP_TESTS = ["pdcch_mix", "k_above_resolved_e", "attempt_malformed_al_code", "pd
              "deadline_mid_leaf", "abort_waiting", "reset_cases", "latency", "capacity"]
 
 
-# Known issues: each stays in the suite and is reported as an expected failure until it passes
-KNOWN_ISSUES = {}
-
-
 @pytest.mark.top
-@pytest.mark.parametrize("name", [
-    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[name])) if name in KNOWN_ISSUES
-    else name for name in TOP_TESTS
-])
+@pytest.mark.parametrize("name", TOP_TESTS)
 def test_kal_top(name):
     run_top(rf"\.{name}$")
