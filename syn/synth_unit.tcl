@@ -11,7 +11,14 @@ yosys read_liberty -lib $liberty
 foreach macro $macro_liberty {
   yosys read_liberty -lib $macro
 }
-yosys read_slang -DSYNTHESIS -f rtl/$top.f --top $top
+# Top parameters as NAME=VALUE pairs, for the reduced sizes of the layout runs
+set params {}
+if {[info exists ::env(PARAMS)]} {
+  foreach param $::env(PARAMS) {
+    lappend params -G $param
+  }
+}
+yosys read_slang -DSYNTHESIS -f rtl/$top.f --top $top {*}$params
 yosys hierarchy -check -top $top
 yosys proc
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr

@@ -8,11 +8,13 @@ SYNTH_UNIT_MACRO_LEF ?= $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).
 
 .PHONY: synth-unit
 
-# Synthesis and slow-corner timing of one top, for example make synth-unit TOP=kal_sort
+# Synthesis and slow-corner timing of one top, for example make synth-unit TOP=kal_sort PARAMS="L=4"
+PARAMS ?=
+
 synth-unit:
 	test -n "$(TOP)"
 	mkdir -p $(SYNTH_UNIT_DIR)
-	TOP=$(TOP) OUT_DIR=$(SYNTH_UNIT_DIR) LIBERTY=$(SYNTH_UNIT_LIBERTY) MACRO_LIBERTY="$(SYNTH_UNIT_MACRO_LIBERTY)" \
+	TOP=$(TOP) PARAMS="$(PARAMS)" OUT_DIR=$(SYNTH_UNIT_DIR) LIBERTY=$(SYNTH_UNIT_LIBERTY) MACRO_LIBERTY="$(SYNTH_UNIT_MACRO_LIBERTY)" \
 	  yosys -q -l $(SYNTH_UNIT_DIR)/$(TOP).log -c syn/synth_unit.tcl
 	TOP=$(TOP) NETLIST=$(SYNTH_UNIT_DIR)/$(TOP).v LIBERTY=$(SYNTH_UNIT_LIBERTY) \
 	  MACRO_LIBERTY="$(SYNTH_UNIT_MACRO_LIBERTY)" LEF="$(SYNTH_UNIT_LEF) $(SYNTH_UNIT_MACRO_LEF)" \
