@@ -37,6 +37,11 @@ UCI_N1024 = [
     (359, 800, 0, "shortening", 0),
 ]
 
+# UCI limits: E at K + n_PC and at 8,192, N = 32 with 256 copies, A = 1,012, and A = 359 and 360 around
+# segmentation
+UCI_EDGES = [(12, 8192, 32), (12, 21, 32), (20, 31, 0), (1012, 1023, 0), (359, 8192, 0), (360, 1087, 0),
+             (700, 711, 0), (19, 8192, 0)]
+
 # STIMULUS
 
 
@@ -237,10 +242,10 @@ async def rings_priority(dut):
 
 
 def uci_cases(rng):
-    """The N = 1024 matrix, then random sizes, then jobs that send no packet."""
-    cases = [(a, e, n) for a, e, n, _, _ in UCI_N1024]
+    """The N = 1024 matrix, the limits, random sizes, then jobs that send no packet."""
+    cases = [(a, e, n) for a, e, n, _, _ in UCI_N1024] + UCI_EDGES
     draw = random.Random(2021)
-    while len(cases) < len(UCI_N1024) + 24:
+    while len(cases) < len(UCI_N1024) + len(UCI_EDGES) + 24:
         a = draw.choice([draw.randint(12, 19), draw.randint(20, 359), draw.randint(360, 1012)])
         k, n_pc = J.uci_sizes(a)
         high = 1087 if a >= 360 else 8192
@@ -278,7 +283,7 @@ def test_uci_peer_matrix():
 async def uci_coded_bits(dut):
     """Every coded bit on m_axis_uci against the model and the py3gpp chain: N = 1024 with CRC-6 and PC bits and
     with CRC-11 in each rate-matching class, random sizes, and jobs that send no packet, under random stalls."""
-    env = await start_env(dut, seed=202, low_size=6)
+    env = await start_env(dut, seed=202, low_size=3)
     rng = np.random.default_rng(202)
     env.set_backpressure(0.3)
     consumer_pause(env, 0.5, 2022)
@@ -290,7 +295,8 @@ async def uci_coded_bits(dut):
     for count, c in enumerate(order):
         a, e, n = cases[c]
         uci.append(await env.post_uci(0x300 + c, random_payload(rng, a), e, n))
-        if count % 8 == 7:
+        # eight entries, so the indices wrap several times
+        if count % 7 == 6:
             await wait_ring(env, 1, len(uci), "UCI jobs", timeout=100_000)
     await wait_ring(env, 1, len(uci), "UCI jobs", timeout=100_000)
     await env.wait_idle()
@@ -346,9 +352,12 @@ async def abort_streaming_uci(dut):
     status = await env.read("STATUS")
     if status & REGS["STATUS_ABORTING"]:
         env.mismatches.append(f"STATUS 0x{status:x} with ABORTING after ENABLE cleared")
+    if not env.uci_packets and not status & REGS["STATUS_UCI_ACTIVE"]:
+        env.mismatches.append(f"STATUS 0x{status:x} without UCI_ACTIVE while the packet still streams")
     irq = await env.read("IRQ_STATUS")
-    if not irq & REGS["IRQ_ABORT_DONE"]:
-        env.mismatches.append(f"IRQ_STATUS 0x{irq:x} without ABORT_DONE")
+    for name in ("IRQ_ABORT_DONE", "IRQ_DONE_HIGH", "IRQ_DONE_LOW"):
+        if not irq & REGS[name]:
+            env.mismatches.append(f"IRQ_STATUS 0x{irq:x} without {name[4:]} after the abort")
 
     waiting.expected = J.all_skipped(waiting.raw, J.JOB_ABORTED)
     for _ in range(2000):
@@ -360,6 +369,9 @@ async def abort_streaming_uci(dut):
                     f"packet ended at {env.uci_packets[0][-1][0] if env.uci_packets else None}")
     if env.fetched(queued) is not None:
         env.mismatches.append(f"UCI 0x401 fetched at {env.fetched(queued)} while ENABLE was 0")
+    status = await env.read("STATUS")
+    if status & (REGS["STATUS_UCI_ACTIVE"] | REGS["STATUS_BUSY"] | REGS["STATUS_WAITING"]):
+        env.mismatches.append(f"STATUS 0x{status:x} after the abort and the packet")
     for ring, want in ((0, 1), (1, 1)):
         if await env.consumer(ring) != want:
             env.mismatches.append(f"ring {ring} CONSUMER {await env.consumer(ring)} after the abort, expected {want}")
