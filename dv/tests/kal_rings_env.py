@@ -146,7 +146,6 @@ class PostedJob:
         self.bits = bits  # UCI coded bits when the status is OK
         self.posted = None  # cycle after PRODUCER was written
         self.ready = None  # cycle after its bank was READY, decode jobs only
-        self.waits = False  # bank not sent yet when posted
 
     @property
     def mode(self):
@@ -252,7 +251,6 @@ class RingsEnv(TopEnv):
                                      publish=publish)
         posted.cand_raw = cand_raw
         posted.config = config
-        posted.waits = bank is None
         return posted
 
     async def publish_jobs(self, ring):
@@ -286,7 +284,6 @@ class RingsEnv(TopEnv):
                         self.llr.pause = True
             self.held_done = self.cycle
 
-        self.held_count = 0
         cocotb.start_soon(watch())
         await self.llr.send(self.llr_frame(packet))
         while not self.llr.pause:

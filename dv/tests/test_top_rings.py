@@ -197,6 +197,9 @@ async def mixed_run(dut):
 
     # slot 41 completes while a UCI job holds the engine, then the waiting job goes first
     await env.send_held(packet_b)
+    bank_state = (await env.read("BANK1_STATUS")) >> 16 & 3
+    if bank_state != J.FILLING:
+        env.mismatches.append(f"scenario: bank 1 in state {bank_state} with the slot 41 packet held before tlast")
     uci += [await env.post_uci(0x10A, random_payload(rng, 300), 1080),
             await env.post_uci(0x10B, random_payload(rng, 50), 500)]
     await env.wait_read(uci[-2].read_addr, 8, after=uci[-2].posted)
@@ -241,7 +244,7 @@ async def rings_priority(dut):
 # UCI CODED BITS
 
 
-def uci_cases(rng):
+def uci_cases():
     """The N = 1024 matrix, the limits, random sizes, then jobs that send no packet."""
     cases = [(a, e, n) for a, e, n, _, _ in UCI_N1024] + UCI_EDGES
     draw = random.Random(2021)
@@ -268,7 +271,7 @@ def test_uci_peer_matrix():
         assert (1 if a <= 19 and e - k + 3 > 192 else 0) == wm, (a, e, n)
     modes = {(a <= 19, mode) for a, _, _, mode, _ in UCI_N1024}
     assert len(modes) == 6, modes
-    for a, e, n in uci_cases(rng):
+    for a, e, n in uci_cases():
         d = {"mode": J.MODE_CODE_UCI, "a": a, "e": e, "n": n}
         if J.job_check(d, 1) != J.JOB_OK:
             continue
@@ -289,7 +292,7 @@ async def uci_coded_bits(dut):
     consumer_pause(env, 0.5, 2022)
     await env.enable()
     uci = []
-    cases = uci_cases(rng)
+    cases = uci_cases()
     order = list(range(len(cases)))
     random.Random(2023).shuffle(order)
     for count, c in enumerate(order):
