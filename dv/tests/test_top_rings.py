@@ -226,7 +226,7 @@ async def mixed_run(dut):
 async def rings_mixed(dut):
     """Every result of the mixed run against the model, every UCI bit against the model and py3gpp, ring order,
     the UCI packet rule and the waiting-job exception."""
-    env, high, uci, _, problems = await mixed_run(dut)
+    env, _, uci, _, problems = await mixed_run(dut)
     env.mismatches += problems
     env.check_results()
     env.check_uci_stream(uci)
