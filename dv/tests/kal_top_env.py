@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
                            AxiStreamSource)
 
+from kal_axi_err_mem import KalAxiErrMem
 from kal_model import job as J
 
 REPO = Path(__file__).resolve().parents[2]
@@ -46,8 +47,9 @@ def pause_pattern(rng, busy):
 
 class TopEnv:
 
-    def __init__(self, dut, seed=1, backpressure=0.0, watchdog_cycles=2_000_000):
+    def __init__(self, dut, seed=1, backpressure=0.0, watchdog_cycles=2_000_000, memory="ram"):
         self.dut = dut
+        self.memory = memory  # "ram" for the cocotbext-axi RAM, "error" for the memory with error responses
         self.rng = random.Random(seed)
         self.backpressure = backpressure
         self.watchdog_cycles = watchdog_cycles
@@ -73,14 +75,19 @@ class TopEnv:
         dut.i_slot_tick.value = Immediate(0)
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
-        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
-                          size=1 << MEM_BITS)
+        if self.memory == "error":
+            self.ram = KalAxiErrMem(dut, dut.clk, dut.rst_n, size=1 << MEM_BITS, seed=self.rng.randrange(1 << 30))
+        else:
+            self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
+                              size=1 << MEM_BITS)
         self.llr = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_llr"), dut.clk, dut.rst_n,
                                    reset_active_level=False)
         self.uci = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_uci"), dut.clk, dut.rst_n,
                                  reset_active_level=False)
-        for log in (self.axil.write_if.log, self.axil.read_if.log, self.ram.write_if.log, self.ram.read_if.log,
-                    self.llr.log, self.uci.log):
+        logs = [self.axil.write_if.log, self.axil.read_if.log, self.llr.log, self.uci.log]
+        if self.memory != "error":
+            logs += [self.ram.write_if.log, self.ram.read_if.log]
+        for log in logs:
             log.setLevel(logging.WARNING)
         self.ram.mem[:] = b"\xa5" * (1 << MEM_BITS)
         self._hook_ram()
@@ -97,16 +104,24 @@ class TopEnv:
         rng = random.Random(self.rng.random())
         ram = self.ram
         axil = self.axil
-        for channel in (ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
-                        ram.read_if.ar_channel, ram.read_if.r_channel, self.llr, self.uci,
-                        axil.write_if.aw_channel, axil.write_if.w_channel, axil.write_if.b_channel,
-                        axil.read_if.ar_channel, axil.read_if.r_channel):
+        channels = [self.llr, self.uci, axil.write_if.aw_channel, axil.write_if.w_channel, axil.write_if.b_channel,
+                    axil.read_if.ar_channel, axil.read_if.r_channel]
+        if self.memory == "error":
+            ram.set_delays(busy, latency=8 if busy else 0, seed=rng.random())
+        else:
+            channels += [ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
+                         ram.read_if.ar_channel, ram.read_if.r_channel]
+        for channel in channels:
             channel.set_pause_generator(pause_pattern(random.Random(rng.random()), busy) if busy else None)
             if not busy:
                 channel.pause = False
 
     def _hook_ram(self):
         env = self
+        if self.memory == "error":
+            self.ram.on_write = lambda address, data: env._log_access("write", address, len(data))
+            self.ram.on_read = lambda address, length: env._log_access("read", address, length)
+            return
         write_if, read_if = self.ram.write_if, self.ram.read_if
         plain_write, plain_read = write_if._write, read_if._read
 
@@ -124,6 +139,11 @@ class TopEnv:
 
         write_if._write = logged_write
         read_if._read = logged_read
+
+    def _log_access(self, kind, address, length):
+        (self.write_log if kind == "write" else self.read_log).append((self.cycle, address, length))
+        if address >> MEM_BITS != MEM_HIGH >> MEM_BITS:
+            self.mismatches.append(f"{kind} outside memory at 0x{address:x}")
 
     async def _monitor(self):
         """Cycle count, watchdog, reset levels, interrupt edges and AXI manager burst rules, in one coroutine."""
@@ -320,6 +340,8 @@ class TopEnv:
         return got
 
     def finish(self):
+        if self.memory == "error":
+            self.mismatches += self.ram.problems
         assert not self.mismatches, "\n".join(self.mismatches[:40])
 
     def writes_after(self, cycle):
