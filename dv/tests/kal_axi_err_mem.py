@@ -35,6 +35,7 @@ class Burst:
     cycle: int  # address handshake
     resp: list = field(default_factory=list)  # per beat for reads, one entry for writes
     done_cycle: int = None  # last R beat or B handshake
+    beat_cycles: list = field(default_factory=list)  # R handshake per beat
     ready_cycle: int = 0  # first cycle the response may be offered
 
     @property
@@ -178,6 +179,7 @@ class KalAxiErrMem:
             # READ DATA
             if self.r_valid and int(s("rready").value):
                 burst = self.read_current
+                burst.beat_cycles.append(self.cycle)
                 self.read_beat += 1
                 if self.read_beat == burst.beats:
                     burst.done_cycle = self.cycle

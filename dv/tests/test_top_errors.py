@@ -156,7 +156,7 @@ class ErrorBench:
     async def check_logs(self, label):
         env = self.env
         info, address = self.fetch_log
-        got = (await env.read("FETCH_ERR_INFO"), await env.read("FETCH_ERR_ADDR_LO"), await env.read("FETCH_ERR_ADDR_HI"))
+        got = tuple([await env.read(name) for name in ("FETCH_ERR_INFO", "FETCH_ERR_ADDR_LO", "FETCH_ERR_ADDR_HI")])
         want = (info, address & 0xFFFFFFFF, address >> 32)
         self.expect(got == want, f"{label}: FETCH_ERR_INFO, _ADDR_LO, _ADDR_HI expected "
                                  f"{[hex(v) for v in want]} got {[hex(v) for v in got]}")
@@ -244,8 +244,20 @@ async def start_bench(dut, seed, busy=0.3):
 # DESCRIPTOR READ ERRORS
 
 
-async def descriptor_case(bench, ring, resp, beats, kind, label):
-    """One failing descriptor fetch on `ring` with traffic on the other ring, then a good job on `ring`."""
+async def poll_consumer(bench, ring, target, timeout=50_000):
+    """Reads CONSUMER back to back until it reaches target. Returns (memory cycle at the read's end, value)."""
+    env, polls = bench.env, []
+    while not polls or polls[-1][1] != target:
+        assert len(polls) < timeout // 4, f"ring {ring}: CONSUMER not at {target}"
+        value = await env.consumer(ring)
+        polls.append((bench.mem.cycle, value))
+    return polls
+
+
+async def descriptor_case(bench, ring, resp, beats, kind, label, step_timing=False):
+    """One failing descriptor fetch on `ring` with traffic on the other ring, then a good job on `ring`.
+
+    With step_timing, CONSUMER is read back to back during the fetch and must not step before the last beat."""
     env, mem = bench.env, bench.mem
     other = 1 - ring
     await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
@@ -256,9 +268,20 @@ async def descriptor_case(bench, ring, resp, beats, kind, label):
     traffic = await bench.traffic(other, 1, label)
     await env.publish(other)
     await env.publish(ring)
+    if step_timing:
+        polls = await poll_consumer(bench, ring, env.producer[ring])
     await bench.wait_rings({ring: env.producer[ring], other: env.producer[other]})
 
     failed = bench.failed_reads(bad["address"], J.DESC_BYTES, bursts_before)
+    if step_timing and failed:
+        burst = failed[0]
+        first_error = burst.beat_cycles[min(beats)]
+        early = [cycle for cycle, value in polls if value == env.producer[ring] and cycle < burst.done_cycle]
+        bench.expect(not early, f"{label}: CONSUMER stepped by cycle {early[:1]}, before the last beat at cycle "
+                                f"{burst.done_cycle}")
+        between = [cycle for cycle, value in polls if first_error < cycle < burst.done_cycle]
+        bench.expect(between, f"{label}: no CONSUMER read between the error beat and the last beat, so the case "
+                              f"does not test the step")
     bench.expect(len(failed) == 1 and failed[0].address == bad["address"] and failed[0].beats == 8,
                  f"{label}: the descriptor was not read as one failing 8-beat burst "
                  f"({[(hex(b.address), b.beats) for b in failed]})")
@@ -282,10 +305,41 @@ async def descriptor_case(bench, ring, resp, beats, kind, label):
     return traffic
 
 
+async def descriptor_pair_case(bench, resp, label):
+    """Failing descriptor fetches on both rings at once: two errors, and the log holds the later one."""
+    env, mem = bench.env, bench.mem
+    await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+    bursts_before = len(mem.bursts)
+    bad = {}
+    for ring, kind, beat in ((0, "PDCCH", 6), (1, "UCI", 3)):
+        bad[ring] = await bench.unread(ring, kind)
+        mem.add_error("read", bad[ring]["address"], J.DESC_BYTES, resp, beats=(beat,), bursts=1)
+    await env.publish(0)
+    await env.publish(1)
+    await bench.wait_rings({0: env.producer[0], 1: env.producer[1]})
+    failed = {ring: bench.failed_reads(bad[ring]["address"], J.DESC_BYTES, bursts_before) for ring in (0, 1)}
+    bench.expect(all(len(f) == 1 for f in failed.values()), f"{label}: failing descriptor bursts {failed}")
+    if all(len(f) == 1 for f in failed.values()):
+        last = max((0, 1), key=lambda ring: failed[ring][0].done_cycle)
+        bench.fetch_log = (bad[last]["index"] | last << 16, bad[last]["address"])
+    bench.counters["FETCH"] += 2
+    await bench.check_irq(REGS["IRQ_FETCH_ERROR"], label, absent=DONE[0] | DONE[1])
+    await bench.check_logs(label)
+    await bench.check_counters(label)
+    for ring in (0, 1):
+        bench.check_untouched(bad[ring], label, 0)
+    mem.clear_errors()
+    await bench.traffic(0, 1, f"{label}, next job")
+    await bench.traffic(1, 1, f"{label}, next job")
+    await env.publish(0)
+    await env.publish(1)
+    await bench.wait_rings({0: env.producer[0], 1: env.producer[1]})
+
+
 @cocotb.test()
 async def descriptor_beat_errors(dut):
     """Covers: R8 at the top (SLVERR and DECERR on each of the eight descriptor beats, PDCCH, PBCH and UCI
-    descriptors, both rings with traffic on the other ring)."""
+    descriptors, both rings with traffic on the other ring, CONSUMER step after the last beat)."""
     bench = await start_bench(dut, seed=201)
     for ring in (0, 1):
         for resp in (SLVERR, DECERR):
@@ -297,6 +351,14 @@ async def descriptor_beat_errors(dut):
     # every beat of one descriptor fails: still one error
     for ring, kind in ((0, "PDCCH"), (1, "UCI")):
         await descriptor_case(bench, ring, DECERR, None, kind, f"{RING_NAME[ring]} ring, every beat DECERR")
+    # both rings fail together
+    for resp in (SLVERR, DECERR):
+        await descriptor_pair_case(bench, resp, f"both rings {RESP_NAMES[resp]}")
+    # slow read data: CONSUMER steps only once the last beat has arrived
+    bench.mem.set_delays(0.85, latency=4)
+    for ring, kind in ((0, "PBCH"), (1, "UCI")):
+        await descriptor_case(bench, ring, SLVERR, (0,), kind, f"{RING_NAME[ring]} ring, slow read, SLVERR on beat 0",
+                              step_timing=True)
     bench.finish("descriptor errors")
 
 
@@ -369,7 +431,8 @@ async def exokay_jobs(bench, label):
 @cocotb.test()
 async def job_read_errors(dut):
     """Covers: job read errors at the top (candidate list and UCI payload, first, middle, last and every beat,
-    SLVERR and DECERR), AXI_ERROR results, both rings with traffic on the other ring, EXOKAY taken as success."""
+    SLVERR and DECERR), AXI_ERROR results, both rings with traffic on the other ring, EXOKAY taken as success, a
+    read error with an abort pending."""
     bench = await start_bench(dut, seed=202)
     await exokay_jobs(bench, "EXOKAY")
     cases = [
@@ -387,8 +450,46 @@ async def job_read_errors(dut):
     # 16-beat payload, error on its last beat
     await read_error_job(bench, 1, SLVERR, lambda n: [n - 1], "16-beat payload last beat SLVERR", a=1000, e=1050)
     # a list error ends the job although no bank holds its slot
+    await abort_in_failing_read(bench, "abort during a failing list read")
     await read_error_job(bench, 0, SLVERR, lambda n: [3], "list error, slot not received", cands=8, slot=77)
     bench.finish("job read errors")
+
+
+async def abort_in_failing_read(bench, label):
+    """CTRL.ABORT while a failing candidate-list burst is in flight: the job still ends AXI_ERROR."""
+    env, mem = bench.env, bench.mem
+    await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+    mem.set_delays(0.8, latency=20)
+    many = [Candidate(8 * (c % 16), 3, 40, c % 4) for c in range(40)]
+    job = await bench.pdcch(many, list_size=8, rnti_count=8, label=label, publish=False,
+                            expected=lambda raw: J.all_skipped(raw, J.JOB_AXI_ERROR))
+    area = job["cand"]
+    mem.add_error("read", area + 8 * 5, 8, SLVERR)
+    reads_before = len(env.read_log)
+    bursts_before = len(mem.bursts)
+    await env.publish(0)
+    for _ in range(20_000):
+        await RisingEdge(env.dut.clk)
+        if any(area <= r[1] < area + 8 * len(many) for r in env.read_log[reads_before:]):
+            break
+    else:
+        raise AssertionError(f"{label}: the candidate list read never started")
+    await env.write("CTRL", REGS["CTRL_ABORT"])
+    abort_cycle = mem.cycle
+    await bench.wait_rings({0: env.producer[0]})
+    failed = bench.failed_reads(area, 8 * len(many), bursts_before)
+    bench.expect(failed and failed[0].done_cycle > abort_cycle,
+                 f"{label}: the failing burst was not in flight when the abort was written")
+    bench.counters["AXI"] += 1
+    status = await env.read("IRQ_STATUS")
+    want = REGS["IRQ_AXI_ERROR"] | REGS["IRQ_DONE_HIGH"] | REGS["IRQ_ABORT_DONE"]
+    bench.expect(status & want == want, f"{label}: IRQ_STATUS 0x{status:x}, expected 0x{want:x} set")
+    ctrl = await env.read("CTRL")
+    bench.expect(ctrl == 0, f"{label}: CTRL 0x{ctrl:x} after the abort completed")
+    await bench.check_counters(label)
+    mem.clear_errors()
+    mem.set_delays(0.3, latency=4)
+    await env.enable()
 
 
 # RESULT WRITE ERRORS
@@ -445,6 +546,8 @@ async def result_write_errors(dut):
     """Covers: result write errors at the top (first beat, a later beat, both), PDCCH, PBCH and UCI results,
     both rings with traffic on the other ring."""
     bench = await start_bench(dut, seed=203)
+    # write responses up to 40 cycles late, so a job's responses can arrive after the next job's bursts
+    bench.mem.set_delays(0.3, latency=40)
     cases = [
         (0, "PDCCH", [(0, SLVERR)], "PDCCH result beat 0 SLVERR"),
         (0, "PDCCH", [(20, DECERR)], "PDCCH result beat 20 DECERR"),
@@ -513,7 +616,7 @@ def drop_stray_responses(env):
 
 @cocotb.test()
 async def reset_in_error_burst(dut):
-    """Covers: reset in the middle of a failing descriptor read and of a failing candidate-list read, a register
+    """Covers: reset in the middle of a failing descriptor read, candidate-list read and result write, a register
     write and read in the first cycle after reset, error logs and counters cleared by reset."""
     env = TopEnv(dut, seed=204, memory="error")
     for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready", "s_axil_rready",
@@ -523,47 +626,61 @@ async def reset_in_error_burst(dut):
     bench = ErrorBench(env, np.random.default_rng(204))
     mem = env.ram
 
-    for phase in ("descriptor", "candidate list"):
-        cocotb.log.info(f"reset in a failing {phase} read")
+    for phase in ("descriptor read", "candidate list read", "result write"):
+        cocotb.log.info(f"reset in a failing {phase}")
         mem.set_delays(0.0)
         await env.setup_rings(high_size=3, low_size=3)
         await bench.fill_bank()
         # a fetch error and a result error first, so that reset has logs and counters to clear
         bad = await bench.unread(1, "UCI")
         mem.add_error("read", bad["address"], J.DESC_BYTES, SLVERR, beats=(5,), bursts=1)
-        job = await bench.uci(label=f"before reset in a {phase} read", publish=False)
+        job = await bench.uci(label=f"before reset in a {phase}", publish=False)
         mem.add_error("write", job["result"], 8, DECERR)
         await env.publish(1)
         await env.enable()
         await bench.wait_rings({1: env.producer[1]})
         bench.counters["FETCH"] += 1
         bench.counters["RESULT"] += 1
-        await bench.check_counters(f"before reset in a {phase} read")
+        await bench.check_counters(f"before reset in a {phase}")
         mem.clear_errors()
         bench.board.check()
 
         # slow memory, every beat of the target burst fails
         mem.set_delays(0.6, latency=20)
-        if phase == "descriptor":
+        if phase == "descriptor read":
             target = await bench.unread(0, "PDCCH")
             area, length = target["address"], J.DESC_BYTES
-        else:
+        elif phase == "candidate list read":
             target = await bench.pdcch([Candidate(8 * (c % 16), 3, 40, c % 4) for c in range(40)], publish=False,
                                        expected=lambda raw: J.all_skipped(raw, J.JOB_AXI_ERROR))
             area, length = target["cand"], target["cand_bytes"]
-            bench.board.expected = []
-        mem.add_error("read", area, length, DECERR)
+        else:
+            target = await bench.pdcch(DCI_CANDS * 4, list_size=4, publish=False)
+            area, length = target["result"], len(bench.board.expected[-1][1].pack())
+        bench.board.expected = []
+        mem.add_error("write" if phase == "result write" else "read", area, length, DECERR)
         reads_before = len(env.read_log)
+        bursts_before = len(mem.bursts)
         await env.write("IRQ_ENABLE", REGS["IRQ_ALL"])
         await env.publish(0)
-        for _ in range(20_000):
+        for _ in range(100_000):
             await RisingEdge(dut.clk)
-            if len([r for r in env.read_log[reads_before:] if area <= r[1] < area + length]) >= 3:
+            if phase == "result write":
+                answered = [b for b in mem.bursts[bursts_before:] if b.channel == "write" and b.failed
+                            and b.done_cycle is not None]
+                if answered:
+                    break
+            elif len([r for r in env.read_log[reads_before:] if area <= r[1] < area + length]) >= 3:
                 break
         else:
-            raise AssertionError(f"the failing {phase} read never started")
-        in_flight = [b for b in mem.bursts if b.channel == "read" and b.failed and b.done_cycle is None]
-        bench.expect(in_flight, f"reset in a {phase} read: no failing burst in flight at the reset")
+            raise AssertionError(f"the failing {phase} never started")
+        if phase == "result write":
+            answered = [b for b in mem.bursts[bursts_before:] if b.channel == "write" and b.done_cycle is not None]
+            bench.expect(8 * sum(b.beats for b in answered) < length,
+                         f"reset in a failing {phase}: every result burst was answered before the reset")
+        else:
+            in_flight = [b for b in mem.bursts if b.channel == "read" and b.failed and b.done_cycle is None]
+            bench.expect(in_flight, f"reset in a failing {phase}: no failing burst in flight at the reset")
 
         # reset, then a write and a read offered in the first cycle after it
         await FallingEdge(dut.clk)
@@ -573,7 +690,7 @@ async def reset_in_error_burst(dut):
         ready, count, rresp, bresp = await release_with_access(dut, REGS["IRQ_ENABLE"], REGS["IRQ_FETCH_ERROR"],
                                                                 REGS["ERR_COUNT_FETCH"])
         drop_stray_responses(env)
-        label = f"reset in a {phase} read"
+        label = f"reset in a failing {phase}"
         bench.expect(all(ready.values()), f"{label}: readies in the first cycle after reset {ready}")
         bench.expect(count == 0, f"{label}: ERR_COUNT_FETCH read {count} in the first cycle after reset")
         bench.expect(rresp == 0 and bresp == 0, f"{label}: responses {rresp}, {bresp} to the first access")
