@@ -8,7 +8,7 @@ from kal_axi_err_mem import DECERR, EXOKAY, RESP_NAMES, SLVERR
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, Result, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
-from kal_top_env import MEM_BITS, REGS, RING_REG, TopEnv
+from kal_top_env import MEM_HIGH, REGS, TopEnv
 from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, junk, place_dcis
 
 SLOT = 1
@@ -33,11 +33,19 @@ class ErrorBench:
         self.result_log = 0
         self.uci_expected = []  # (label, coded bits) per UCI packet, in low-ring order
         self.bank = None
+        self.boundary = None
         self.tag = 0x100
 
     @property
     def mem(self):
         return self.env.ram
+
+    def straddle(self, before):
+        """Makes the next allocation start `before` bytes below a 4 KB boundary, so that it crosses it."""
+        env = self.env
+        boundary = (env.next_free + before + 0x1000) & ~0xFFF
+        env.next_free = boundary - before
+        self.boundary = MEM_HIGH | boundary
 
     def next_tag(self):
         self.tag += 1
@@ -53,12 +61,16 @@ class ErrorBench:
     # jobs that run
 
     async def pdcch(self, cands=None, list_size=2, rnti_count=4, label="PDCCH", slot=SLOT, expected=None,
-                    publish=True):
+                    publish=True, result_before_4k=None, cand_before_4k=None):
         env = self.env
         cands = DCI_CANDS[:1] if cands is None else cands
         job = PdcchJob(self.next_tag(), RNTIS[:rnti_count], cands, list_size, slot, SCRAMBLE)
+        if result_before_4k is not None:
+            self.straddle(result_before_4k)
         result_addr = env.result_slot(len(cands))
         cand_raw = job.pack_candidates()
+        if cand_before_4k is not None:
+            self.straddle(cand_before_4k)
         cand_addr = env.place(cand_raw)
         job.result_addr = address_field(env, result_addr)
         job.cand_addr = address_field(env, cand_addr)
@@ -80,10 +92,12 @@ class ErrorBench:
         index = await env.post(0, raw, publish=publish)
         return dict(raw=raw, index=index, result=result_addr)
 
-    async def uci(self, a=20, e=120, label="UCI", read_error=False, publish=True):
+    async def uci(self, a=20, e=120, label="UCI", read_error=False, publish=True, payload_before_4k=None):
         env = self.env
         job = UciJob(self.next_tag(), random_payload(self.rng, a), e)
         payload = job.pack_payload()
+        if payload_before_4k is not None:
+            self.straddle(payload_before_4k)
         payload_addr = env.place(payload)
         result_addr = env.result_slot(0)
         job.payload_addr = address_field(env, payload_addr)
@@ -359,13 +373,19 @@ async def descriptor_beat_errors(dut):
     for ring, kind in ((0, "PBCH"), (1, "UCI")):
         await descriptor_case(bench, ring, SLVERR, (0,), kind, f"{RING_NAME[ring]} ring, slow read, SLVERR on beat 0",
                               step_timing=True)
+    # a write to the counter clears it, and the next error counts from 0
+    bench.mem.set_delays(0.3, latency=4)
+    await bench.env.axil.write(REGS["ERR_COUNT_FETCH"] + 1, b"\x00")
+    bench.counters["FETCH"] = 0
+    await bench.check_counters("after clearing ERR_COUNT_FETCH with one strobe")
+    await descriptor_case(bench, 1, DECERR, (7,), "UCI", "low ring DECERR on beat 7 after the counter clear")
     bench.finish("descriptor errors")
 
 
 # JOB READ ERRORS
 
 
-async def read_error_job(bench, ring, resp, beats_of, label, cands=40, slot=SLOT, a=300, e=600):
+async def read_error_job(bench, ring, resp, beats_of, label, cands=40, slot=SLOT, a=300, e=600, before_4k=None):
     """A job whose candidate list (high ring) or UCI payload (low ring) read fails, with traffic on the other ring,
     followed by a good job on the same ring."""
     env, mem = bench.env, bench.mem
@@ -375,10 +395,10 @@ async def read_error_job(bench, ring, resp, beats_of, label, cands=40, slot=SLOT
     if ring == 0:
         many = [Candidate(8 * (c % 16), 3, 40, c % 4) for c in range(cands)]
         job = await bench.pdcch(many, list_size=8, rnti_count=8, label=label, slot=slot, publish=False,
-                                expected=lambda raw: J.all_skipped(raw, J.JOB_AXI_ERROR))
+                                expected=lambda raw: J.all_skipped(raw, J.JOB_AXI_ERROR), cand_before_4k=before_4k)
         area, length = job["cand"], job["cand_bytes"]
     else:
-        job = await bench.uci(a=a, e=e, label=label, read_error=True, publish=False)
+        job = await bench.uci(a=a, e=e, label=label, read_error=True, publish=False, payload_before_4k=before_4k)
         area, length = job["payload"], job["payload_bytes"]
     beats = beats_of(length // 8)
     for beat in beats:
@@ -447,6 +467,10 @@ async def job_read_errors(dut):
     for ring, resp, beats_of, label in cases:
         cocotb.log.info(label)
         await read_error_job(bench, ring, resp, beats_of, label)
+    # lists and payloads across a 4 KB boundary, error on the first beat past it
+    await read_error_job(bench, 0, DECERR, lambda n: [5], "list across 4 KB, beat 5 DECERR", before_4k=40)
+    await read_error_job(bench, 1, SLVERR, lambda n: [8], "payload across 4 KB, beat 8 SLVERR", a=1000, e=1050,
+                         before_4k=64)
     # 16-beat payload, error on its last beat
     await read_error_job(bench, 1, SLVERR, lambda n: [n - 1], "16-beat payload last beat SLVERR", a=1000, e=1050)
     # a list error ends the job although no bank holds its slot
@@ -495,14 +519,15 @@ async def abort_in_failing_read(bench, label):
 # RESULT WRITE ERRORS
 
 
-async def write_error_job(bench, ring, kind, errors, label):
+async def write_error_job(bench, ring, kind, errors, label, before_4k=None):
     """A job whose result write gets an error on the given result beats, (beat, resp) pairs, with negative beats
     counted from the record end."""
     env, mem = bench.env, bench.mem
     other = 1 - ring
     await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
     if kind == "PDCCH":
-        job = await bench.pdcch(DCI_CANDS * 4, list_size=4, rnti_count=4, label=label, publish=False)
+        job = await bench.pdcch(DCI_CANDS * 4, list_size=4, rnti_count=4, label=label, publish=False,
+                                result_before_4k=before_4k)
     elif kind == "PBCH":
         job = await bench.pbch(label=label, publish=False)
     elif kind == "UCI read error":
@@ -541,10 +566,36 @@ async def write_error_job(bench, ring, kind, errors, label):
     return writes
 
 
+async def result_pair_case(bench, label):
+    env, mem = bench.env, bench.mem
+    await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+    jobs = {0: await bench.pdcch(DCI_CANDS * 4, list_size=4, label=f"{label} PDCCH", publish=False),
+            1: await bench.uci(a=40, e=200, label=f"{label} UCI", publish=False)}
+    lengths = {ring: len(bench.board.expected[ring - 2][1].pack()) for ring in (0, 1)}
+    mem.add_error("write", jobs[0]["result"] + 8 * (lengths[0] // 8 - 1), 8, DECERR)
+    mem.add_error("write", jobs[1]["result"], 8, SLVERR)
+    bursts_before = len(mem.bursts)
+    await env.publish(0)
+    await env.publish(1)
+    await bench.wait_rings({0: env.producer[0], 1: env.producer[1]})
+    writes = {ring: [b for b in mem.bursts[bursts_before:] if b.channel == "write"
+                     and jobs[ring]["result"] <= b.address < jobs[ring]["result"] + lengths[ring]] for ring in (0, 1)}
+    failed = {ring: [b for b in writes[ring] if b.failed] for ring in (0, 1)}
+    bench.expect(all(failed.values()), f"{label}: failing bursts {failed}")
+    if all(failed.values()):
+        last = max((0, 1), key=lambda ring: max(b.done_cycle for b in writes[ring]))
+        bench.result_log = failed[last][0].address
+    bench.counters["RESULT"] += 2
+    await bench.check_irq(REGS["IRQ_RESULT_ERROR"] | DONE[0] | DONE[1], label, absent=REGS["IRQ_FETCH_ERROR"])
+    await bench.check_logs(label)
+    await bench.check_counters(label)
+    mem.clear_errors()
+
+
 @cocotb.test()
 async def result_write_errors(dut):
-    """Covers: result write errors at the top (first beat, a later beat, both), PDCCH, PBCH and UCI results,
-    both rings with traffic on the other ring."""
+    """Covers: result write errors at the top (first beat, a later beat, both, the burst after a 4 KB boundary),
+    PDCCH, PBCH and UCI results, both rings with traffic on the other ring, both rings failing together."""
     bench = await start_bench(dut, seed=203)
     # write responses up to 40 cycles late, so a job's responses can arrive after the next job's bursts
     bench.mem.set_delays(0.3, latency=40)
@@ -564,6 +615,16 @@ async def result_write_errors(dut):
         if kind == "PDCCH" and errors[0][0] == 20:
             bench.expect(len(writes) > 1 and writes[0].address < bench.result_log,
                          f"{label}: the failing burst is the first one, so the case does not test a later burst")
+
+    # the burst after a 4 KB boundary fails: the logged address is the boundary
+    label = "PDCCH result across 4 KB, beat 24 SLVERR"
+    await write_error_job(bench, 0, "PDCCH", [(24, SLVERR)], label, before_4k=192)
+    boundary = bench.boundary
+    bench.expect(bench.result_log == boundary, f"{label}: first failing burst at 0x{bench.result_log:x}, expected "
+                                               f"the boundary 0x{boundary:x}")
+
+    # both rings fail their result writes together: two errors, the log holds the job that retired last
+    await result_pair_case(bench, "both rings")
     bench.finish("result write errors")
 
 
