@@ -66,6 +66,7 @@ class KalAxiErrMem:
         self.rng = random.Random(seed)
         self.busy = 0.0
         self.latency = 0
+        self.junk = False  # random rid, bid and rlast, which the block must ignore
         self._clear_state()
         self.driven = {}
         for name in ("awready", "wready", "bvalid", "arready", "rvalid", "rlast", "bid", "bresp", "rid", "rresp"):
@@ -196,7 +197,11 @@ class KalAxiErrMem:
                         self.on_read(address, BEAT_BYTES)
                     s("rdata").value = int.from_bytes(self.read(address, BEAT_BYTES), "little")
                     drive("rresp", burst.resp[self.read_beat])
-                    drive("rlast", int(self.read_beat == burst.beats - 1))
+                    if self.junk:
+                        drive("rlast", self.rng.randrange(2))
+                        drive("rid", self.rng.randrange(16))
+                    else:
+                        drive("rlast", int(self.read_beat == burst.beats - 1))
                     self.r_valid = 1
             drive("rvalid", self.r_valid)
 
@@ -235,6 +240,8 @@ class KalAxiErrMem:
                 self.b_valid = 0
             if not self.b_valid and self.b_queue and self.b_queue[0].ready_cycle <= self.cycle and not self._pause():
                 drive("bresp", self.b_queue[0].resp[0])
+                if self.junk:
+                    drive("bid", self.rng.randrange(16))
                 self.b_valid = 1
             drive("bvalid", self.b_valid)
 

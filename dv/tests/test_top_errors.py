@@ -452,8 +452,9 @@ async def exokay_jobs(bench, label):
 async def job_read_errors(dut):
     """Covers: job read errors at the top (candidate list and UCI payload, first, middle, last and every beat,
     SLVERR and DECERR), AXI_ERROR results, both rings with traffic on the other ring, EXOKAY taken as success, a
-    read error with an abort pending."""
+    read error with an abort pending, rid and rlast ignored."""
     bench = await start_bench(dut, seed=202)
+    bench.mem.junk = True
     await exokay_jobs(bench, "EXOKAY")
     cases = [
         (0, SLVERR, lambda n: [0], "list beat 0 SLVERR"),
@@ -595,10 +596,12 @@ async def result_pair_case(bench, label):
 @cocotb.test()
 async def result_write_errors(dut):
     """Covers: result write errors at the top (first beat, a later beat, both, the burst after a 4 KB boundary),
-    PDCCH, PBCH and UCI results, both rings with traffic on the other ring, both rings failing together."""
+    PDCCH, PBCH and UCI results, both rings with traffic on the other ring, both rings failing together, bid
+    ignored."""
     bench = await start_bench(dut, seed=203)
     # write responses up to 40 cycles late, so a job's responses can arrive after the next job's bursts
     bench.mem.set_delays(0.3, latency=40)
+    bench.mem.junk = True
     cases = [
         (0, "PDCCH", [(0, SLVERR)], "PDCCH result beat 0 SLVERR"),
         (0, "PDCCH", [(20, DECERR)], "PDCCH result beat 20 DECERR"),
