@@ -55,6 +55,7 @@ class KalAxiErrMem:
         self.clock = clock
         self.reset_n = reset_n
         self.prefix = prefix
+        self.handles = {}
         self.size = size
         self.mem = bytearray(size)
         self.rules = []
@@ -75,7 +76,10 @@ class KalAxiErrMem:
         cocotb.start_soon(self._run())
 
     def _signal(self, name):
-        return getattr(self.dut, f"{self.prefix}_{name}")
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(self.dut, f"{self.prefix}_{name}")
+        return handle
 
     # SET-UP
 

@@ -32,6 +32,7 @@ class ErrorBench:
         self.fetch_log = (0, 0)  # FETCH_ERR_INFO and the 40-bit address
         self.result_log = 0
         self.uci_expected = []  # (label, coded bits) per UCI packet, in low-ring order
+        self.results = []  # (address, length) of every result record a posted job may write
         self.bank = None
         self.boundary = None
         self.tag = 0x100
@@ -46,6 +47,10 @@ class ErrorBench:
         boundary = (env.next_free + before + 0x1000) & ~0xFFF
         env.next_free = boundary - before
         self.boundary = MEM_HIGH | boundary
+
+    def expect_result(self, address, result, label):
+        self.board.add(address, result, label)
+        self.results.append((address, len(result.pack())))
 
     def next_tag(self):
         self.tag += 1
@@ -77,7 +82,7 @@ class ErrorBench:
         raw = job.pack(junk(env))
         if expected is None:
             expected = J.decode_job(raw, cand_raw, self.bank, J.Config())
-        self.board.add(result_addr, expected(raw) if callable(expected) else expected, label)
+        self.expect_result(result_addr, expected(raw) if callable(expected) else expected, label)
         index = await env.post(0, raw, publish=publish)
         return dict(raw=raw, index=index, result=result_addr, cand=cand_addr, cand_bytes=len(cand_raw))
 
@@ -88,7 +93,7 @@ class ErrorBench:
         result_addr = env.result_slot(1)
         job.result_addr = address_field(env, result_addr)
         raw = job.pack(junk(env))
-        self.board.add(result_addr, J.decode_job(raw, b"", self.bank, J.Config()), label)
+        self.expect_result(result_addr, J.decode_job(raw, b"", self.bank, J.Config()), label)
         index = await env.post(0, raw, publish=publish)
         return dict(raw=raw, index=index, result=result_addr)
 
@@ -109,7 +114,7 @@ class ErrorBench:
             expected, bits = J.uci_job(raw, payload)
             assert expected.status == J.JOB_OK, f"{label}: model status {expected.status}"
             self.uci_expected.append((label, bits))
-        self.board.add(result_addr, expected, label)
+        self.expect_result(result_addr, expected, label)
         index = await env.post(1, raw, publish=publish)
         return dict(raw=raw, index=index, result=result_addr, payload=payload_addr, payload_bytes=len(payload))
 
@@ -238,6 +243,10 @@ class ErrorBench:
         await env.wait_idle(timeout=timeout, poll=16)
 
     def finish(self, label):
+        stray = [(cycle, address) for cycle, address, _ in self.env.write_log
+                 if not any(start <= address < start + length for start, length in self.results)]
+        self.expect(not stray, f"{label}: {len(stray)} writes outside every result record, first at cycle "
+                               f"{stray[0][0]} to 0x{stray[0][1]:x}" if stray else "")
         self.board.check()
         self.check_uci(label)
         self.env.finish()
