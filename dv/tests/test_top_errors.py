@@ -1,6 +1,6 @@
+import cocotb
 import numpy as np
 import pytest
-import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import kal_sim
