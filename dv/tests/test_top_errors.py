@@ -536,7 +536,7 @@ async def write_error_job(bench, ring, kind, errors, label, before_4k=None):
     other = 1 - ring
     await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
     if kind == "PDCCH":
-        job = await bench.pdcch(DCI_CANDS * 4, list_size=4, rnti_count=4, label=label, publish=False,
+        job = await bench.pdcch(DCI_CANDS * 3, list_size=4, rnti_count=4, label=label, publish=False,
                                 result_before_4k=before_4k)
     elif kind == "PBCH":
         job = await bench.pbch(label=label, publish=False)
@@ -579,7 +579,7 @@ async def write_error_job(bench, ring, kind, errors, label, before_4k=None):
 async def result_pair_case(bench, label):
     env, mem = bench.env, bench.mem
     await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
-    jobs = {0: await bench.pdcch(DCI_CANDS * 4, list_size=4, label=f"{label} PDCCH", publish=False),
+    jobs = {0: await bench.pdcch(DCI_CANDS * 3, list_size=4, label=f"{label} PDCCH", publish=False),
             1: await bench.uci(a=40, e=200, label=f"{label} UCI", publish=False)}
     lengths = {ring: len(bench.board.expected[ring - 2][1].pack()) for ring in (0, 1)}
     mem.add_error("write", jobs[0]["result"] + 8 * (lengths[0] // 8 - 1), 8, DECERR)
@@ -728,7 +728,7 @@ async def reset_in_error_burst(dut):
                                        expected=lambda raw: J.all_skipped(raw, J.JOB_AXI_ERROR))
             area, length = target["cand"], target["cand_bytes"]
         else:
-            target = await bench.pdcch(DCI_CANDS * 4, list_size=4, publish=False)
+            target = await bench.pdcch(DCI_CANDS * 3, list_size=4, publish=False)
             area, length = target["result"], len(bench.board.expected[-1][1].pack())
         bench.board.expected = []
         mem.add_error("write" if phase == "result write" else "read", area, length, DECERR)
