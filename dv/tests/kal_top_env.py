@@ -104,13 +104,14 @@ class TopEnv:
         rng = random.Random(self.rng.random())
         ram = self.ram
         axil = self.axil
-        channels = [self.llr, self.uci, axil.write_if.aw_channel, axil.write_if.w_channel, axil.write_if.b_channel,
-                    axil.read_if.ar_channel, axil.read_if.r_channel]
         if self.memory == "error":
             ram.set_delays(busy, latency=8 if busy else 0, seed=rng.random())
+            channels = []
         else:
-            channels += [ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
-                         ram.read_if.ar_channel, ram.read_if.r_channel]
+            channels = [ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
+                        ram.read_if.ar_channel, ram.read_if.r_channel]
+        channels += [self.llr, self.uci, axil.write_if.aw_channel, axil.write_if.w_channel, axil.write_if.b_channel,
+                     axil.read_if.ar_channel, axil.read_if.r_channel]
         for channel in channels:
             channel.set_pause_generator(pause_pattern(random.Random(rng.random()), busy) if busy else None)
             if not busy:
