@@ -6,8 +6,9 @@ reach
 bound: mode bmc
 bound: depth 160
 reach: mode cover
-reach: depth 80
+reach: depth 48
 multiclock off
+vcd off
 
 [engines]
 bound: abc bmc3

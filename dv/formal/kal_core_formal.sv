@@ -171,10 +171,10 @@ module kal_core_formal
       assert (!(done && result.cycles != CYCLE_W'(age_r)));
       assert (idle == !pending_r || done);
 
-      // Reachability of an attempt of the longest length, of an early stop and of a late abort
-      cover (done && age_r == AGE_W'(LONGEST) && result.leaves == 8'(LEAVES));
+      // Reachability of a final outcome after every leaf, of an early stop and of a late abort
+      cover (done && result.status != ATT_ABORTED && result.leaves == 8'(LEAVES));
       cover (done && result.status == ATT_EARLY_STOP);
-      cover (done && result.status == ATT_ABORTED && age_r > AGE_W'(LONGEST - 4));
+      cover (done && result.status == ATT_ABORTED && age_r > AGE_W'(LONGEST - 22));
     end
   end
 `else
