@@ -1,8 +1,11 @@
 [tasks]
+prove
 bound
 reach
 
 [options]
+prove: mode prove
+prove: depth 4
 bound: mode bmc
 bound: depth 160
 reach: mode cover
@@ -11,11 +14,14 @@ multiclock off
 vcd off
 
 [engines]
+prove: smtbmc yices
 bound: abc bmc3
 reach: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top kal_core_formal kal_pkg.sv kal_tables_pkg.sv kal_regarray.sv kal_fg.sv kal_tree_row.sv kal_tree.sv kal_leaf.sv kal_sort.sv kal_crc.sv kal_psum.sv kal_list.sv kal_dec.sv kal_core.sv kal_core_formal.sv
+prove: read_slang -D SYNTHESIS -D KAL_CORE_PROVE --top kal_core_formal kal_pkg.sv kal_tables_pkg.sv kal_regarray.sv kal_fg.sv kal_tree_row.sv kal_tree.sv kal_leaf.sv kal_sort.sv kal_crc.sv kal_psum.sv kal_list.sv kal_dec.sv kal_core.sv kal_core_formal.sv
+bound: read_slang -D SYNTHESIS --top kal_core_formal kal_pkg.sv kal_tables_pkg.sv kal_regarray.sv kal_fg.sv kal_tree_row.sv kal_tree.sv kal_leaf.sv kal_sort.sv kal_crc.sv kal_psum.sv kal_list.sv kal_dec.sv kal_core.sv kal_core_formal.sv
+reach: read_slang -D SYNTHESIS --top kal_core_formal kal_pkg.sv kal_tables_pkg.sv kal_regarray.sv kal_fg.sv kal_tree_row.sv kal_tree.sv kal_leaf.sv kal_sort.sv kal_crc.sv kal_psum.sv kal_list.sv kal_dec.sv kal_core.sv kal_core_formal.sv
 prep -flatten -top kal_core_formal
 # The list manager's status, outcome and trace become free values, which removes the metric datapath. The final
 # status keeps the harness assumption that it is HIT, NO_HIT or GATED.

@@ -108,14 +108,28 @@ module kal_core_formal
   logic [AGE_W-1:0] age_r;
   logic             abort_seen_r;
   logic [      1:0] abort_age_r;
+  logic [      3:0] gap_r;  // cycles since the start or the last leaf
+  logic [      3:0] leaves_r;  // leaves decoded in this attempt
 
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
       pending_r    <= 1'b0;
       age_r        <= '0;
+      gap_r        <= '0;
+      leaves_r     <= '0;
       abort_seen_r <= 1'b0;
       abort_age_r  <= '0;
     end else begin
+      if (starting) begin
+        gap_r    <= 4'd1;
+        leaves_r <= '0;
+      end else if (dut.u_dec.leaf_now) begin
+        gap_r    <= 4'd1;
+        leaves_r <= leaves_r + 4'd1;
+      end else if (pending_r && gap_r != '1) begin
+        gap_r <= gap_r + 4'd1;
+      end
+
       if (starting) begin
         pending_r <= 1'b1;
         age_r     <= AGE_W'(1);
@@ -153,6 +167,88 @@ module kal_core_formal
     if (dut.u_list.o_final_valid) assume (final_legal);
   end
 
+`ifdef KAL_CORE_PROVE
+  // INDUCTION LEMMAS
+  // Each leaf follows the previous one or the start within GAP_MAX cycles, and the outcome follows the last leaf
+  // within GAP_MAX cycles. So an attempt lasts at most 9 x GAP_MAX + 1 = 82 cycles, well inside the watchdog bound.
+  // The ranking terms count the cycles to the next leaf in the walk and to the final outcome after the last leaf.
+  localparam int unsigned GAP_MAX = 9;
+
+  logic       run;
+  logic       walk;
+  logic       waiting;
+  logic       tail;
+  logic [3:0] stage;
+  logic [3:0] phase;
+  logic [3:0] resume_at;
+  logic [3:0] to_leaf;
+  logic [3:0] to_final;
+
+  assign run       = dut.u_dec.running;
+  assign walk      = dut.u_dec.walk_r;
+  assign waiting   = dut.u_dec.wait_r;
+  assign tail      = run && !walk && !waiting;
+  assign stage     = dut.u_dec.seq_op_r.stage;
+  assign phase     = dut.u_dec.phase_r;
+  assign resume_at = dut.u_dec.resume_at_r;
+
+  always_comb begin
+    to_leaf = '0;
+    if (walk) to_leaf = stage - 4'd1;
+    else if (phase == 4'd15) to_leaf = 4'd1;
+    else if (phase != 4'd0) to_leaf = resume_at - phase + stage - 4'd1;
+    to_final = '0;
+    if (dut.u_dec.upd_pending_r) to_final = dut.u_dec.upd_timer_r + 4'd3;
+    else if (dut.u_list.last_d1_r) to_final = 4'd2;
+    else if (dut.u_list.final_d2_r) to_final = 4'd1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!first_r && rst_n) begin
+      // Ghost state against the sequencer
+      assert (pending_r == (run || done));
+      assert (!run || ({7'd0, age_r} == dut.u_dec.cycle_count_r && dut.u_dec.bound_r == CYCLE_W'(WATCHDOG)));
+      assert (!run || (dut.u_dec.leaf_max_r == 7'd7 && dut.u_dec.leaf_r <= 7'd7));
+      assert (run || !(walk || waiting || dut.u_dec.resume_r || dut.u_dec.upd_pending_r ||
+                       dut.u_dec.final_expected_r || dut.u_dec.abort_r || dut.u_dec.init_r));
+      assert (!dut.u_dec.init_r || (walk && stage == 4'd5 && leaves_r == '0));
+
+      // Walk and wait
+      assert (!(walk && waiting));
+      assert (!(run && walk) || (stage >= 4'd3 && stage <= 4'd5 && dut.u_dec.seq_op_r.chunk == '0));
+      assert (!(run && waiting) || phase == 4'd15 || phase <= 4'd5);
+      assert (!(run && waiting && phase != 4'd15 && phase != 4'd0) ||
+              (dut.u_dec.resume_r && phase <= resume_at && resume_at inside {4'd2, 4'd4, 4'd5} &&
+               stage >= 4'd3 && stage <= 4'd5 && dut.u_dec.seq_op_r.chunk == '0));
+      assert (!dut.u_dec.resume_r || (run && waiting && phase != 4'd15 && phase != 4'd0));
+      assert (!(run && waiting && phase == 4'd0) ||
+              (dut.u_dec.tbl_last_r == (dut.u_dec.leaf_r == 7'd7) &&
+               (dut.u_dec.tbl_last_r || dut.u_dec.tbl_trail_r <= 3'd2)));
+      assert (!(run && (walk || waiting)) ||
+              ({3'd0, leaves_r} == dut.u_dec.leaf_r + 7'(dut.u_dec.resume_r) && leaves_r <= 4'd7 &&
+               !dut.u_dec.final_expected_r && !(dut.u_dec.upd_pending_r && dut.u_dec.upd_last_r)));
+      assert (!(run && dut.u_dec.upd_pending_r) || dut.u_dec.upd_timer_r <= 4'd3);
+
+      // After the last leaf
+      assert (!tail || (leaves_r == 4'd8 && ((dut.u_dec.upd_pending_r && dut.u_dec.upd_last_r) ||
+                                             (dut.u_dec.final_expected_r &&
+                                              (dut.u_list.last_d1_r || dut.u_list.final_d2_r ||
+                                               dut.u_list.o_final_valid)))));
+
+      // Ranking: the gap plus the cycles to the next leaf or outcome stays within GAP_MAX
+      assert (!(run && (walk || waiting)) || {1'b0, gap_r} + {1'b0, to_leaf} <= 5'(GAP_MAX));
+      assert (!tail || {1'b0, gap_r} + {1'b0, to_final} <= 5'(GAP_MAX));
+      assert (!pending_r || (gap_r <= 4'(GAP_MAX + 1) && leaves_r <= 4'd8));
+      assert (!pending_r || {1'b0, age_r} <= {6'd0, gap_r} + 10'(GAP_MAX) * {6'd0, leaves_r});
+
+      // Abort
+      assert (!abort_seen_r || pending_r);
+      assert (!(abort_seen_r && abort_age_r == 2'd1) || done || (run && dut.u_dec.abort_r));
+      assert (!(abort_seen_r && abort_age_r >= 2'd2) || done);
+    end
+  end
+`endif
+
   // PROPERTIES
   always_ff @(posedge clk) begin
     if (!first_r && rst_n) begin
@@ -160,8 +256,10 @@ module kal_core_formal
       assert (!(pending_r && age_r > AGE_W'(WATCHDOG)));
       assert (!(done && result.status == ATT_WATCHDOG));
 
+`ifndef KAL_CORE_PROVE
       // The design's own longest attempt
       assert (!(pending_r && age_r > AGE_W'(LONGEST)));
+`endif
 
       // An abort ends the attempt within two cycles
       assert (!(abort_seen_r && abort_age_r > 2'(ABORT_CYCLES)));
