@@ -2,7 +2,9 @@
 module kal_rrec
   import kal_pkg::*;
   import kal_llr_pkg::*;
-(
+#(
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_DL  // 7 to 9, log2 of the largest code held
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  i_start,
@@ -30,7 +32,10 @@ module kal_rrec
   localparam int unsigned WORD_W = LLRS_PER_BEAT * LLR_W;
   localparam int unsigned SLOT_IDX_W = $clog2(LLRS_PER_BEAT);
   localparam int unsigned BLOCK_W = LANES * LLR_W;
-  localparam int unsigned POSITION_W = LOG_N_MAX_DL;
+  localparam int unsigned POSITION_W = LOG_N_MAX;
+  localparam int unsigned BUFFER_WORDS = (1 << LOG_N_MAX) / LLRS_PER_BEAT;
+  localparam int unsigned BUFFER_BLOCKS = (1 << LOG_N_MAX) / LANES;
+  localparam int unsigned GROUP_W = LOG_N_MAX - SLOT_IDX_W;
   localparam int unsigned SUBBLOCK_SHIFT_W = 3;
   localparam int unsigned BEATS_W = 8;  // 216 beats at most
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
@@ -48,8 +53,8 @@ module kal_rrec
   } rrec_state_e;
 
   typedef llr_t [LLRS_PER_BEAT-1:0] word_t;
-  typedef logic [CHAN_WORDS-1:0][WORD_W-1:0] buffer_t;
-  typedef logic [BUFFERS-1:0][CHAN_WORDS-1:0] word_select_t;  // one-hot over both buffers
+  typedef logic [BUFFER_WORDS-1:0][WORD_W-1:0] buffer_t;
+  typedef logic [BUFFERS-1:0][BUFFER_WORDS-1:0] word_select_t;  // one-hot over both buffers
 
   rrec_state_e                                                         state_r;
   rrec_state_e                                                         state_nxt;
@@ -60,12 +65,12 @@ module kal_rrec
   logic         [         LOG_N_W-1:0]                                 log2_n_r;
   rm_mode_e                                                            rm_mode_r;
   logic         [      SLOT_IDX_W-1:0]                                 shift_r;  // puncturing offset (N - E) mod 8
-  logic         [     CHAN_WORD_W-1:0]                                 last_group_r;  // N/8 - 1
+  logic         [         GROUP_W-1:0]                                 last_group_r;  // N/8 - 1
 
   // INPUT STAGE
   logic         [           BEATS_W:0]                                 beats_left_r;
   logic         [             E_W-1:0]                                 llrs_left_r;
-  logic         [     CHAN_WORD_W-1:0]                                 group_r;
+  logic         [         GROUP_W-1:0]                                 group_r;
   word_t                                                               hold_r;
   logic         [   LLRS_PER_BEAT-1:0]                                 hold_valid_r;
   logic         [   LLRS_PER_BEAT-1:0]                                 gold_bits;
@@ -78,12 +83,12 @@ module kal_rrec
   // MAPPING STAGE
   logic                                                                map_valid_r;
   logic                                                                map_last_r;
-  logic         [     CHAN_WORD_W-1:0]                                 map_group_r;
+  logic         [         GROUP_W-1:0]                                 map_group_r;
   word_t                                                               map_data_r;
   logic         [   LLRS_PER_BEAT-1:0]                                 map_mask_r;
   logic         [   LLRS_PER_BEAT-1:0][   POSITION_W-1:0]              position;
   logic         [SUBBLOCK_SHIFT_W-1:0]                                 subblock_shift;
-  logic         [     WRITE_PORTS-1:0][  CHAN_WORD_W-1:0]              port_word;
+  logic         [     WRITE_PORTS-1:0][      GROUP_W-1:0]              port_word;
   logic         [   LLRS_PER_BEAT-1:0]                                 in_first;
   word_t        [     WRITE_PORTS-1:0]                                 port_data;
   logic         [     WRITE_PORTS-1:0][LLRS_PER_BEAT-1:0]              port_mask;
@@ -106,16 +111,16 @@ module kal_rrec
   // BUFFERS
   logic                                                                active_r;
   logic                                                                active_nxt;
-  logic         [         BUFFERS-1:0][   CHAN_WORDS-1:0]              buffer_wr_en;
+  logic         [         BUFFERS-1:0][ BUFFER_WORDS-1:0]              buffer_wr_en;
   buffer_t      [         BUFFERS-1:0]                                 buffer_wr_data;
   logic         [         BUFFERS-1:0][       WORD_W-1:0]              unused_word_zero;
   buffer_t      [         BUFFERS-1:0]                                 buffer_words;
-  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0][BLOCK_W-1:0] buffer_blocks;
-  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0][  LANES-1:0] lane_nonzero;
+  logic         [         BUFFERS-1:0][BUFFER_BLOCKS-1:0][BLOCK_W-1:0] buffer_blocks;
+  logic         [         BUFFERS-1:0][BUFFER_BLOCKS-1:0][  LANES-1:0] lane_nonzero;
 
   // CHANNEL READ PORT
-  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0]              chan_select_lo;
-  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0]              chan_select_hi;
+  logic         [         BUFFERS-1:0][BUFFER_BLOCKS-1:0]              chan_select_lo;
+  logic         [         BUFFERS-1:0][BUFFER_BLOCKS-1:0]              chan_select_hi;
   logic         [           LANES-1:0][        LLR_W-1:0]              chan_lo;
   logic         [           LANES-1:0][        LLR_W-1:0]              chan_hi;
   llr_t         [           LANES-1:0]                                 chan_lo_r;
@@ -123,8 +128,8 @@ module kal_rrec
 
   // NONZERO COUNT
   logic                                                                count_enter;
-  logic         [         BUFFERS-1:0][  CHAN_BLOCKS-1:0]              count_select_r;  // one-hot
-  logic         [     CHAN_BLOCKS-1:0]                                 block_used_r;
+  logic         [         BUFFERS-1:0][BUFFER_BLOCKS-1:0]              count_select_r;  // one-hot
+  logic         [   BUFFER_BLOCKS-1:0]                                 block_used_r;
   logic         [           LANES-1:0]                                 lane_used_r;
   logic         [           LANES-1:0]                                 count_lanes;
   logic         [           LANES-1:0]                                 count_lanes_r;
@@ -194,7 +199,7 @@ module kal_rrec
       log2_n_r     <= i_log2_n;
       rm_mode_r    <= i_rm_mode;
       shift_r      <= i_rm_mode == RM_PUNCTURE ? SLOT_IDX_W'((E_W'(1) << i_log2_n) - i_e) : '0;
-      last_group_r <= CHAN_WORD_W'((1 << (i_log2_n - 3)) - 1);
+      last_group_r <= GROUP_W'((1 << (i_log2_n - 3)) - 1);
     end
   end
 
@@ -238,7 +243,7 @@ module kal_rrec
       beats_left_r <= (BEATS_W + 1)'((32'(i_e) + 7) >> 3);
       llrs_left_r  <= i_e;
       hold_valid_r <= '0;
-      if (i_rm_mode == RM_PUNCTURE) group_r <= CHAN_WORD_W'(((E_W'(1) << i_log2_n) - i_e) >> 3);
+      if (i_rm_mode == RM_PUNCTURE) group_r <= GROUP_W'(((E_W'(1) << i_log2_n) - i_e) >> 3);
       else group_r <= '0;
     end else if (accept) begin
       beats_left_r <= beats_left_r - 1'b1;
@@ -313,9 +318,9 @@ module kal_rrec
   always_comb begin
     for (int p = 0; p < WRITE_PORTS; p++) begin
       for (int b = 0; b < BUFFERS; b++) begin
-        for (int w = 0; w < CHAN_WORDS; w++) begin
+        for (int w = 0; w < BUFFER_WORDS; w++) begin
           write_select[p][b][w] = map_valid_r && port_mask[p] != '0 && b != 32'(active_r)
-              && port_word[p] == CHAN_WORD_W'(w);
+              && port_word[p] == GROUP_W'(w);
         end
       end
     end
@@ -347,7 +352,7 @@ module kal_rrec
     for (int p = 0; p < WRITE_PORTS; p++) begin
       old_word[p] = '0;
       for (int b = 0; b < BUFFERS; b++) begin
-        for (int w = 0; w < CHAN_WORDS; w++) begin
+        for (int w = 0; w < BUFFER_WORDS; w++) begin
           old_word[p] = old_word[p] | (buffer_words[b][w] & {WORD_W{write_select_r[p][b][w]}});
         end
       end
@@ -366,7 +371,7 @@ module kal_rrec
 
     // The fill goes through port 0's data, so the fill flag drives 64 bits and not every word's select.
     for (int b = 0; b < BUFFERS; b++) begin
-      for (int w = 0; w < CHAN_WORDS; w++) begin
+      for (int w = 0; w < BUFFER_WORDS; w++) begin
         buffer_wr_en[b][w]   = clear_buffer_r[b] || write_select_r[0][b][w] || write_select_r[1][b][w];
         buffer_wr_data[b][w] = write_select_r[1][b][w] ? new_word[1] : first_data;
       end
@@ -376,7 +381,7 @@ module kal_rrec
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     kal_regarray #(
         .WIDTH     (WORD_W),
-        .DEPTH     (CHAN_WORDS),
+        .DEPTH     (BUFFER_WORDS),
         .READ_PORTS(1)
     ) u_words (
         .clk      (clk),
@@ -396,7 +401,7 @@ module kal_rrec
   // select drives one block and active_r drives only the 32 gates.
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+      for (int k = 0; k < BUFFER_BLOCKS; k++) begin
         chan_select_lo[b][k] = b == 32'(active_r) && i_chan_blk_lo == CHAN_BLOCK_W'(k);
         chan_select_hi[b][k] = b == 32'(active_r) && i_chan_blk_hi == CHAN_BLOCK_W'(k);
       end
@@ -405,7 +410,7 @@ module kal_rrec
     chan_lo = '0;
     chan_hi = '0;
     for (int b = 0; b < BUFFERS; b++) begin
-      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+      for (int k = 0; k < BUFFER_BLOCKS; k++) begin
         chan_lo = chan_lo | (buffer_blocks[b][k] & {BLOCK_W{chan_select_lo[b][k]}});
         chan_hi = chan_hi | (buffer_blocks[b][k] & {BLOCK_W{chan_select_hi[b][k]}});
       end
@@ -441,7 +446,7 @@ module kal_rrec
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+      for (int k = 0; k < BUFFER_BLOCKS; k++) begin
         for (int i = 0; i < LANES; i++) begin
           lane_nonzero[b][k][i] = buffer_blocks[b][k][i*LLR_W+:MAG_W] != '0;
         end
@@ -450,7 +455,7 @@ module kal_rrec
 
     count_lanes = '0;
     for (int b = 0; b < BUFFERS; b++) begin
-      for (int k = 0; k < CHAN_BLOCKS; k++) begin
+      for (int k = 0; k < BUFFER_BLOCKS; k++) begin
         count_lanes = count_lanes | (lane_nonzero[b][k] & {LANES{count_select_r[b][k]}});
       end
     end
@@ -481,7 +486,7 @@ module kal_rrec
 
   always_ff @(posedge clk) begin
     if (init) begin
-      for (int k = 0; k < CHAN_BLOCKS; k++) block_used_r[k] <= (k + 1) * LANES <= (1 << i_log2_n) || k == 0;
+      for (int k = 0; k < BUFFER_BLOCKS; k++) block_used_r[k] <= (k + 1) * LANES <= (1 << i_log2_n) || k == 0;
       for (int i = 0; i < LANES; i++) lane_used_r[i] <= i < (1 << i_log2_n);
     end
   end
@@ -493,10 +498,10 @@ module kal_rrec
       count_parts_valid_r <= 1'b0;
     end else begin
       if (count_enter) begin
-        for (int b = 0; b < BUFFERS; b++) count_select_r[b] <= CHAN_BLOCKS'(b != 32'(active_r));
+        for (int b = 0; b < BUFFERS; b++) count_select_r[b] <= BUFFER_BLOCKS'(b != 32'(active_r));
       end else begin
         for (int b = 0; b < BUFFERS; b++) begin
-          count_select_r[b] <= {count_select_r[b][CHAN_BLOCKS-2:0], 1'b0} & block_used_r;
+          count_select_r[b] <= {count_select_r[b][BUFFER_BLOCKS-2:0], 1'b0} & block_used_r;
         end
       end
       count_lanes_valid_r <= count_select_r != '0;
@@ -535,9 +540,14 @@ module kal_rrec
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (LOG_N_MAX >= 7 && LOG_N_MAX <= LOG_N_MAX_DL)
+    else $fatal(1, "kal_rrec: LOG_N_MAX out of range");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_idle);
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_start |-> i_log2_n >= LOG_N_W'(LOG_N_MIN) && i_log2_n <= LOG_N_W'(LOG_N_MAX_DL) && i_e != '0);
+      i_start |-> i_log2_n >= LOG_N_W'(LOG_N_MIN) && i_log2_n <= LOG_N_W'(LOG_N_MAX) && i_e != '0);
   assert property (@(posedge clk) disable iff (!rst_n) i_llr_valid |-> state_r == RECOVER && beats_left_r != '0);
   assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> o_idle && !i_chan_rd);
   assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> !write_valid_r && !map_valid_r);

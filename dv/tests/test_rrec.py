@@ -1,3 +1,4 @@
+import os
 import random
 from types import SimpleNamespace
 
@@ -17,6 +18,7 @@ LLRS_PER_BEAT = 8
 NMAG_MAX = 31
 PBCH_E = 864
 DONE_TIMEOUT = 400
+LOG_N_MAX = int(os.environ.get("RREC_LOG_N_MAX", 9))
 
 
 # REFERENCE
@@ -203,6 +205,8 @@ async def repetition_combining(dut):
     cases = [(1728, 40, 5, "full"), (1728, 100, 9, "full"), (1000, 64, 7, "random"), (517, 30, 9, "random"),
              (64, 25, 5, "random"), (200, 25, 6, "full")]
     for e, k, log2_n, style in cases:
+        if log2_n > LOG_N_MAX:
+            continue
         attempt = make_attempt(rng, e, k, log2_n, style)
         assert attempt["rm"] == RM_REPEAT
         await bench.run_attempt(attempt, rng)
@@ -213,6 +217,8 @@ async def puncturing(dut):
     bench = await setup(dut)
     rng = random.Random(12)
     for e, k, log2_n in [(203, 80, 8), (200, 80, 8), (450, 160, 9), (100, 40, 7), (60, 25, 6), (31, 12, 5)]:
+        if log2_n > LOG_N_MAX:
+            continue
         attempt = make_attempt(rng, e, k, log2_n)
         assert attempt["rm"] == RM_PUNCTURE
         await bench.run_attempt(attempt, rng)
@@ -223,6 +229,8 @@ async def shortening(dut):
     bench = await setup(dut)
     rng = random.Random(13)
     for e, k, log2_n in [(100, 60, 7), (300, 164, 9), (50, 30, 6), (29, 25, 5), (250, 164, 8)]:
+        if log2_n > LOG_N_MAX:
+            continue
         attempt = make_attempt(rng, e, k, log2_n)
         assert attempt["rm"] == RM_SHORTEN
         await bench.run_attempt(attempt, rng)
@@ -243,7 +251,7 @@ async def random_codes(dut):
     bench = await setup(dut)
     rng = random.Random(15)
     for _ in range(30):
-        log2_n = rng.randrange(5, 10)
+        log2_n = rng.randrange(5, LOG_N_MAX + 1)
         n = 1 << log2_n
         k = rng.randrange(25, min(n, 165))
         e = rng.randrange(k, min(1729, 4 * n))
@@ -342,3 +350,10 @@ async def abort_during_count(dut):
 
 def test_rrec():
     kal_sim.run("kal_rrec", "kal_rrec", "test_rrec", filelists=("kal_rrec",))
+
+
+def test_rrec_reduced():
+    """The layout size, LOG_N_MAX = 8, on the tests whose codes fit it."""
+    kal_sim.run("kal_rrec_n256", "kal_rrec", "test_rrec", filelists=("kal_rrec",), parameters={"LOG_N_MAX": 8},
+                extra_env={"RREC_LOG_N_MAX": "8"},
+                test_filter="repetition_combining|puncturing|shortening|random_codes")
