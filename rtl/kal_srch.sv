@@ -3,7 +3,9 @@ module kal_srch
   import kal_pkg::*;
   import kal_llr_pkg::*;
   import kal_srch_pkg::*;
-(
+#(
+    parameter int unsigned ATTEMPTS = CAND_MAX  // 2 to 48, attempts held in the records and the hit table
+) (
     input logic clk,
     input logic rst_n,
 
@@ -285,10 +287,12 @@ module kal_srch
   logic [ATT_IDX_W-1:0]                settle_idx;
   logic                                settle_hit;
   logic                                settled;
-  logic [ CAND_MAX-1:0]                dup;
-  logic [ CAND_MAX-1:0][ATT_IDX_W-1:0] dup_of;
+  logic [ ATTEMPTS-1:0]                dup;
+  logic [ ATTEMPTS-1:0][ATT_IDX_W-1:0] dup_of;
 
-  kal_srch_rec u_rec (
+  kal_srch_rec #(
+      .ATTEMPTS(ATTEMPTS)
+  ) u_rec (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (clear),
@@ -311,7 +315,9 @@ module kal_srch
       .o_rec         (o_rec)
   );
 
-  kal_srch_hits u_hits (
+  kal_srch_hits #(
+      .ATTEMPTS(ATTEMPTS)
+  ) u_hits (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_clear       (clear),
@@ -371,6 +377,11 @@ module kal_srch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (ATTEMPTS >= 2 && ATTEMPTS <= CAND_MAX)
+    else $fatal(1, "kal_srch: ATTEMPTS out of range");
+  end
+
   logic [ABORT_AGE_W-1:0] abort_age_r;
   logic [    COUNT_W+3:0] status_total;
 
@@ -390,7 +401,7 @@ module kal_srch
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) i_job_start |-> o_job_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) i_job_start |-> i_job.cand_count <= COUNT_W'(CAND_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) i_job_start |-> i_job.cand_count <= COUNT_W'(ATTEMPTS));
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> !fly_r);
   assert property (@(posedge clk) disable iff (!rst_n) fly_r && stop |-> o_core_abort);
   assert property (@(posedge clk) disable iff (!rst_n) abort_age_r <= ABORT_AGE_W'(ABORT_BOUND));

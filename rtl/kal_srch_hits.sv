@@ -2,7 +2,9 @@
 module kal_srch_hits
   import kal_pkg::*;
   import kal_srch_pkg::*;
-(
+#(
+    parameter int unsigned ATTEMPTS = CAND_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,8 +15,8 @@ module kal_srch_hits
     input  hit_t                 i_ins_hit,
     output logic                 o_busy,
 
-    output logic [CAND_MAX-1:0]                o_dup,
-    output logic [CAND_MAX-1:0][ATT_IDX_W-1:0] o_dup_of,
+    output logic [ATTEMPTS-1:0]                o_dup,
+    output logic [ATTEMPTS-1:0][ATT_IDX_W-1:0] o_dup_of,
 
     input logic                 i_settle_valid,
     input logic [ATT_IDX_W-1:0] i_settle_idx,
@@ -26,20 +28,21 @@ module kal_srch_hits
 );
 
   localparam int unsigned HIT_W = $bits(hit_t);
+  localparam int unsigned ENTRY_W = $clog2(ATTEMPTS);
 
-  logic [ CAND_MAX-1:0]                valid_r;
-  logic [ CAND_MAX-1:0][ATT_IDX_W-1:0] best_r;  // best member of the entry's group
-  logic [ CAND_MAX-1:0]                is_best;
-  logic [ CAND_MAX-1:0][    HIT_W-1:0] words;
-  hit_t [ CAND_MAX-1:0]                entries;
-  logic [ CAND_MAX-1:0]                wr_en;
-  logic [ CAND_MAX-1:0][    HIT_W-1:0] wr_data;
+  logic [ ATTEMPTS-1:0]                valid_r;
+  logic [ ATTEMPTS-1:0][ATT_IDX_W-1:0] best_r;  // best member of the entry's group
+  logic [ ATTEMPTS-1:0]                is_best;
+  logic [ ATTEMPTS-1:0][    HIT_W-1:0] words;
+  hit_t [ ATTEMPTS-1:0]                entries;
+  logic [ ATTEMPTS-1:0]                wr_en;
+  logic [ ATTEMPTS-1:0][    HIT_W-1:0] wr_data;
   logic [ATT_IDX_W-1:0]                rd_addr;
   logic [    HIT_W-1:0]                rd_data;
 
   // STORAGE
   always_comb begin
-    for (int w = 0; w < CAND_MAX; w++) begin
+    for (int w = 0; w < ATTEMPTS; w++) begin
       wr_en[w]   = i_ins && i_ins_idx == ATT_IDX_W'(w);
       wr_data[w] = i_ins_hit;
       entries[w] = hit_t'(words[w]);
@@ -49,8 +52,9 @@ module kal_srch_hits
 
   kal_regarray #(
       .WIDTH     (HIT_W),
-      .DEPTH     (CAND_MAX),
-      .READ_PORTS(1)
+      .DEPTH     (ATTEMPTS),
+      .READ_PORTS(1),
+      .ADDR_W    (ATT_IDX_W)
   ) u_entries (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -63,10 +67,10 @@ module kal_srch_hits
 
   // GROUP MATCH
   // Every stored hit is compared with the new one at once, so a group is found without a search.
-  logic [CAND_MAX-1:0] match;
+  logic [ATTEMPTS-1:0] match;
 
   always_comb begin
-    for (int w = 0; w < CAND_MAX; w++) begin
+    for (int w = 0; w < ATTEMPTS; w++) begin
       match[w] = valid_r[w] && entries[w].a == i_ins_hit.a && entries[w].rnti == i_ins_hit.rnti &&
           entries[w].payload == i_ins_hit.payload;
     end
@@ -74,7 +78,7 @@ module kal_srch_hits
 
   // INSERT PIPELINE
   logic                 match_valid_r;
-  logic [ CAND_MAX-1:0] match_r;
+  logic [ ATTEMPTS-1:0] match_r;
   logic [ATT_IDX_W-1:0] new_idx_r;
   logic [    ABS_W-1:0] new_metric_r;
   logic [      E_W-1:0] new_e_r;
@@ -86,7 +90,7 @@ module kal_srch_hits
   logic                 weigh_valid_r;
   logic [ WEIGHT_W-1:0] new_weight_r;
   logic [ WEIGHT_W-1:0] best_weight_r;
-  logic [ CAND_MAX-1:0] best_onehot;
+  logic [ ATTEMPTS-1:0] best_onehot;
   logic [ATT_IDX_W-1:0] best_idx;
   logic [    ABS_W-1:0] best_metric;
   logic [      E_W-1:0] best_e;
@@ -98,7 +102,7 @@ module kal_srch_hits
     best_idx = '0;
     best_metric = '0;
     best_e = '0;
-    for (int w = 0; w < CAND_MAX; w++) begin
+    for (int w = 0; w < ATTEMPTS; w++) begin
       if (best_onehot[w]) begin
         best_idx = best_idx | ATT_IDX_W'(w);
         best_metric = best_metric | entries[w].metric;
@@ -160,16 +164,16 @@ module kal_srch_hits
       valid_r <= '0;
     end else begin
       if (i_ins) begin
-        valid_r[i_ins_idx] <= 1'b1;
-        best_r[i_ins_idx]  <= i_ins_idx;
+        valid_r[i_ins_idx[ENTRY_W-1:0]] <= 1'b1;
+        best_r[i_ins_idx[ENTRY_W-1:0]]  <= i_ins_idx;
       end
       if (weigh_valid_r) begin
         if (new_better) begin
-          for (int w = 0; w < CAND_MAX; w++) begin
+          for (int w = 0; w < ATTEMPTS; w++) begin
             if (match_r[w]) best_r[w] <= new_idx_r;
           end
         end else begin
-          best_r[new_idx_r] <= best_idx_r;
+          best_r[new_idx_r[ENTRY_W-1:0]] <= best_idx_r;
         end
       end
     end
@@ -178,14 +182,14 @@ module kal_srch_hits
   assign o_busy = match_valid_r || best_valid_r || weigh_valid_r;
 
   always_comb begin
-    for (int w = 0; w < CAND_MAX; w++) begin
+    for (int w = 0; w < ATTEMPTS; w++) begin
       o_dup[w] = valid_r[w] && !is_best[w];
       o_dup_of[w] = best_r[w];
     end
   end
 
   // HIT ORDER
-  logic [   CAND_MAX-1:0][ATT_IDX_W-1:0] order_r;  // attempt index of the h-th HIT
+  logic [   ATTEMPTS-1:0][ATT_IDX_W-1:0] order_r;  // attempt index of the h-th HIT
   logic [    COUNT_W-1:0]                hit_count_r;
   logic [HIT_ENTRY_W-1:0]                hit_r;
   hit_t                                  rd_hit;
@@ -197,12 +201,12 @@ module kal_srch_hits
     end else if (i_clear) begin
       hit_count_r <= '0;
     end else if (i_settle_valid && i_settle_hit) begin
-      order_r[hit_count_r[ATT_IDX_W-1:0]] <= i_settle_idx;
+      order_r[hit_count_r[ENTRY_W-1:0]] <= i_settle_idx;
       hit_count_r <= hit_count_r + COUNT_W'(1);
     end
   end
 
-  assign rd_addr = order_r[i_hit_idx];
+  assign rd_addr = order_r[i_hit_idx[ENTRY_W-1:0]];
   assign rd_hit  = hit_t'(rd_data);
 
   always_ff @(posedge clk) begin
@@ -217,15 +221,15 @@ module kal_srch_hits
   assign o_hit = hit_r;
 
   logic unused_fields;
-  assign unused_fields = ^{rd_hit.rnti, rd_hit.e};
+  assign unused_fields = ^{rd_hit.rnti, rd_hit.e, i_hit_idx};  // index bits above a reduced ATTEMPTS
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) i_ins |-> !o_busy && !valid_r[i_ins_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_ins |-> !o_busy && !valid_r[i_ins_idx[ENTRY_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n) i_settle_valid |-> !o_busy && !i_ins);
-  assert property (@(posedge clk) disable iff (!rst_n) i_settle_hit |-> valid_r[i_settle_idx] && is_best[i_settle_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_settle_hit |-> valid_r[i_settle_idx[ENTRY_W-1:0]] && is_best[i_settle_idx[ENTRY_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n) match_valid_r |-> $onehot0(best_onehot));
-  assert property (@(posedge clk) disable iff (!rst_n) hit_count_r <= COUNT_W'(CAND_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) hit_count_r <= COUNT_W'(ATTEMPTS));
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 module kal_srch_rec
   import kal_pkg::*;
   import kal_srch_pkg::*;
-(
+#(
+    parameter int unsigned ATTEMPTS = CAND_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,8 +18,8 @@ module kal_srch_rec
     input logic     [ATT_IDX_W-1:0] i_core_idx,
     input att_rec_t                 i_core_rec,
 
-    input logic [CAND_MAX-1:0]                i_dup,
-    input logic [CAND_MAX-1:0][ATT_IDX_W-1:0] i_dup_of,
+    input logic [ATTEMPTS-1:0]                i_dup,
+    input logic [ATTEMPTS-1:0][ATT_IDX_W-1:0] i_dup_of,
 
     input  logic                                     i_settle,
     output logic                                     o_settle_valid,
@@ -31,13 +33,14 @@ module kal_srch_rec
 );
 
   localparam int unsigned REC_W = $bits(att_rec_t);
+  localparam int unsigned ENTRY_W = $clog2(ATTEMPTS);
   localparam int unsigned READ_PORTS = 2;
   localparam int unsigned PORT_HOST = 0;
   localparam int unsigned PORT_PASS = 1;
 
-  logic [        CAND_MAX-1:0]                written_r;
-  logic [        CAND_MAX-1:0]                wr_en;
-  logic [        CAND_MAX-1:0][    REC_W-1:0] wr_data;
+  logic [        ATTEMPTS-1:0]                written_r;
+  logic [        ATTEMPTS-1:0]                wr_en;
+  logic [        ATTEMPTS-1:0][    REC_W-1:0] wr_data;
   logic [      READ_PORTS-1:0][ATT_IDX_W-1:0] rd_addr;
   logic [      READ_PORTS-1:0][    REC_W-1:0] rd_data;
   logic                                       settling_r;
@@ -45,12 +48,12 @@ module kal_srch_rec
   logic [       ATT_IDX_W-1:0]                pass_idx_r;
   logic [ATT_STATUS_COUNT-1:0][  COUNT_W-1:0] count_r;
   logic [    ATT_RECORD_W-1:0]                rec_r;
-  logic [        CAND_MAX-1:0][    REC_W-1:0] unused_words;
+  logic [        ATTEMPTS-1:0][    REC_W-1:0] unused_words;
 
   // STORAGE
   // The two writers never name the same attempt: the issue stage writes attempts that are not decoded.
   always_comb begin
-    for (int w = 0; w < CAND_MAX; w++) begin
+    for (int w = 0; w < ATTEMPTS; w++) begin
       wr_en[w]   = 1'b0;
       wr_data[w] = i_core_rec;
       if (i_core_wr && i_core_idx == ATT_IDX_W'(w)) wr_en[w] = 1'b1;
@@ -63,8 +66,9 @@ module kal_srch_rec
 
   kal_regarray #(
       .WIDTH     (REC_W),
-      .DEPTH     (CAND_MAX),
-      .READ_PORTS(READ_PORTS)
+      .DEPTH     (ATTEMPTS),
+      .READ_PORTS(READ_PORTS),
+      .ADDR_W    (ATT_IDX_W)
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -100,14 +104,16 @@ module kal_srch_rec
   endfunction
 
   // COUNT PASS
-  att_rec_t    pass_rec;
-  att_status_e pass_status;
-  logic        pass_last;
+  att_rec_t                  pass_rec;
+  logic        [ENTRY_W-1:0] pass_entry;
+  att_status_e               pass_status;
+  logic                      pass_last;
 
   assign rd_addr[PORT_PASS] = pass_idx_r;
+  assign pass_entry = pass_idx_r[ENTRY_W-1:0];
   assign pass_rec = att_rec_t'(rd_data[PORT_PASS]);
-  assign pass_status = !written_r[pass_idx_r] ? ATT_SKIPPED :
-      (pass_rec.status == ATT_HIT && i_dup[pass_idx_r]) ? ATT_DUPLICATE : pass_rec.status;
+  assign pass_status = !written_r[pass_entry] ? ATT_SKIPPED :
+      (pass_rec.status == ATT_HIT && i_dup[pass_entry]) ? ATT_DUPLICATE : pass_rec.status;
   assign pass_last = COUNT_W'(pass_idx_r) + COUNT_W'(1) >= i_att_count;
 
   always_ff @(posedge clk) begin
@@ -142,16 +148,18 @@ module kal_srch_rec
   assign o_status_count = count_r;
 
   // READ PORT
-  att_rec_t host_rec;
+  att_rec_t               host_rec;
+  logic     [ENTRY_W-1:0] host_entry;
 
   assign rd_addr[PORT_HOST] = i_rec_idx;
-  assign host_rec = final_record(rd_data[PORT_HOST], written_r[i_rec_idx], i_dup[i_rec_idx]);
+  assign host_entry = i_rec_idx[ENTRY_W-1:0];
+  assign host_rec = final_record(rd_data[PORT_HOST], written_r[host_entry], i_dup[host_entry]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_r <= '0;
     end else begin
-      rec_r <= record_bytes(host_rec, (host_rec.status == ATT_DUPLICATE) ? i_dup_of[i_rec_idx] : '0);
+      rec_r <= record_bytes(host_rec, (host_rec.status == ATT_DUPLICATE) ? i_dup_of[host_entry] : '0);
     end
   end
 
@@ -163,8 +171,8 @@ module kal_srch_rec
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !(i_early_wr && i_core_wr && i_early_idx == i_core_idx));
-  assert property (@(posedge clk) disable iff (!rst_n) i_early_wr |-> !written_r[i_early_idx]);
-  assert property (@(posedge clk) disable iff (!rst_n) i_core_wr |-> !written_r[i_core_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_early_wr |-> !written_r[i_early_idx[ENTRY_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_core_wr |-> !written_r[i_core_idx[ENTRY_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n) i_early_wr |-> COUNT_W'(i_early_idx) < i_att_count);
   assert property (@(posedge clk) disable iff (!rst_n) i_core_wr |-> COUNT_W'(i_core_idx) < i_att_count);
   assert property (@(posedge clk) disable iff (!rst_n) settling_r |-> !i_early_wr && !i_core_wr);
