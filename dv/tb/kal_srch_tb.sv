@@ -3,7 +3,9 @@ module kal_srch_tb
   import kal_pkg::*;
   import kal_llr_pkg::*;
   import kal_srch_pkg::*;
-(
+#(
+    parameter int unsigned ATTEMPTS = CAND_MAX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -230,7 +232,9 @@ module kal_srch_tb
   // UNIT UNDER TEST
   logic [ATT_STATUS_COUNT-1:0][COUNT_W-1:0] status_count;
 
-  kal_srch u_srch (
+  kal_srch #(
+      .ATTEMPTS(ATTEMPTS)
+  ) u_srch (
       .clk               (clk),
       .rst_n             (rst_n),
       .i_job_start       (i_job_start),

@@ -1,3 +1,5 @@
+import os
+
 import numpy as np
 
 import cocotb
@@ -25,6 +27,7 @@ JOB_OK, JOB_ABORTED = 0, 4
 STATUS_COUNT = 11
 JOB_TIMEOUT = 200000
 ABORT_BOUND = 16
+ATTEMPTS = int(os.environ.get("SRCH_ATTEMPTS", 48))
 
 LAYOUTS, _ = read_layouts(kal_sim.REPO / "rtl" / "kal_pkg.sv")
 JOB = LAYOUTS["decode_job_t"]
@@ -513,7 +516,7 @@ async def test_dedup_nested_al16_first(dut):
 
 @cocotb.test()
 async def test_48_hits(dut):
-    """R10: 48 attempts with 48 distinct DCIs give 48 hit entries in attempt order."""
+    """R10: 48 attempts with 48 distinct DCIs give 48 hit entries in attempt order (ATTEMPTS in a reduced build)."""
     harness = Harness(dut)
     await harness.reset()
     rng = np.random.default_rng(31)
@@ -521,7 +524,7 @@ async def test_48_hits(dut):
     job = make_job(rntis=rntis, list_log2=2)
     bank = np.zeros((CCES, CCE_LLRS), dtype=np.int64)
     words = []
-    for attempt in range(48):
+    for attempt in range(ATTEMPTS):
         a = 20 + attempt % 5
         place(bank, 2 * attempt, dci_llrs(rng, random_payload(rng, a), rntis[attempt % 8], 216, 41, noise=10))
         words.append(entry_word(2 * attempt, 1, a))
@@ -529,7 +532,7 @@ async def test_48_hits(dut):
     await harness.load_bank(11, bank)
     await harness.write_entries(words)
     want_records, want_hits = expected_job(bank, CCES, job, words)
-    assert all(r["status"] == STATUS["HIT"] for r in want_records), "stimulus lacks 48 hits"
+    assert all(r["status"] == STATUS["HIT"] for r in want_records), f"stimulus lacks {ATTEMPTS} hits"
     result = await harness.run_job(job)
     report_timing(dut, result)
     check_job(result, want_records, want_hits)
@@ -707,3 +710,12 @@ def test_srch():
     kal_sim.run("kal_srch_tb", "kal_srch_tb", "test_srch",
                 filelists=("kal_llr_in", "kal_rrec", "kal_cons", "kal_core", "kal_srch"),
                 sources=(kal_sim.REPO / "dv" / "tb" / "kal_srch_tb.sv",))
+
+
+def test_srch_reduced():
+    """The layout size, ATTEMPTS = 12, on the jobs that fit it."""
+    kal_sim.run("kal_srch_tb_a12", "kal_srch_tb", "test_srch",
+                filelists=("kal_llr_in", "kal_rrec", "kal_cons", "kal_core", "kal_srch"),
+                sources=(kal_sim.REPO / "dv" / "tb" / "kal_srch_tb.sv",), parameters={"ATTEMPTS": 12},
+                extra_env={"SRCH_ATTEMPTS": "12"},
+                test_filter="test_48_hits|test_dedup_nested|test_short_packet|test_abort|test_deadline_mid_decode")
