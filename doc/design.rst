@@ -310,6 +310,15 @@ Costs and checks
   runs from log2_n_r through the sub-block position and the one-hot decode
   into the write selects, 17 levels and 8 buffers. The write stage ends at
   +5.48 ns and the read port at +7.40 ns.
+- The parameter LOG_N_MAX (7 to 9, default 9) sets the largest code that the
+  channel buffers hold, for reduced builds. Each buffer then has
+  2^LOG_N_MAX / 8 words in 2^LOG_N_MAX / 64 blocks, and the group index, the
+  sub-block position and the one-hot word selects narrow with it. The logic per
+  word and per block is the same, and the ports keep their full width. A block
+  number past the buffer's blocks reads zero, and the start assertion checks
+  that no attempt asks for a larger N. At LOG_N_MAX = 8 kal_rrec synthesizes to
+  34,021 cells with +5.39 ns of setup slack
+  (``make synth-unit TOP=kal_rrec PARAMS="LOG_N_MAX=8"``).
 - The critical paths of kal_llr_norm are the 7 x 18 lane multiplier and the
   half multiplier of the scale.
 - Assertions check the stream handshake rules at the port, ``tready`` low in
@@ -1081,6 +1090,9 @@ high slot is empty, then a new low-ring descriptor when the low slot is empty
 and kal_enc reports that the previous packet has left ``m_axis_uci``. A
 locked job that cannot start because kal_srch or the writer still serves the
 previous decode job blocks the other two steps, so the order never changes.
+In the same way a high-ring job whose final status still waits for the writer
+holds back a low-ring fetch while its ring has another descriptor, because
+that descriptor can only be fetched once the slot is free.
 
 The fetch index of a ring is CONSUMER plus the number of jobs of that ring
 that kal_jobq holds (in its slot or in the writer, at most two). It therefore
@@ -1262,6 +1274,13 @@ takes three more cycles: the group's best is selected one-hot, the two products 
 are formed, and the group pointers are updated. The new hit is the later attempt, so it takes over the group only
 when its product is strictly smaller. Insertions are at least one decode apart, and the job does not end while one
 is in flight.
+
+The parameter ATTEMPTS (2 to 48, default CAND_MAX) sets the number of attempt records and hit entries, for reduced
+builds. Every entry keeps its own write decode, group comparator, best pointer and count-pass slot, so a reduced build
+is the same engine over fewer entries. The candidate walk, the index ports and the record and hit formats keep their
+full width. A job of a reduced build must list at most ATTEMPTS candidates, because kal_jobq still accepts 48, and an
+assertion checks the count at the job start. At ATTEMPTS = 12 kal_srch synthesizes to 29,284 cells with +1.79 ns of
+setup slack (``make synth-unit TOP=kal_srch PARAMS="ATTEMPTS=12"``).
 
 Deadline and abort
 ~~~~~~~~~~~~~~~~~~

@@ -413,7 +413,13 @@ module kal_jobq
   assign expire_locked = i_lock_valid && i_bank_expire[i_lock_bank];
 
   // Work order at a job boundary: a locked high-ring job, then a new high-ring descriptor, then a new
-  // low-ring descriptor.
+  // low-ring descriptor. A high-ring job still handing its result to the writer holds back a low-ring fetch
+  // while its ring has more work, because the next high-ring descriptor can only be fetched once that slot
+  // is empty.
+  logic high_next_held;
+
+  assign high_next_held = high_r == SLOT_FINAL && ring_pending[RING_HIGH];
+
   always_comb begin
     start_high_job = 1'b0;
     fetch_high     = 1'b0;
@@ -423,7 +429,7 @@ module kal_jobq
         start_high_job = srch_free && !high_abort;
       end else if (high_r == SLOT_EMPTY && fetch_open && ring_pending[RING_HIGH]) begin
         fetch_high = 1'b1;
-      end else if (low_r == SLOT_EMPTY && fetch_open && ring_pending[RING_LOW] && i_uci_idle) begin
+      end else if (low_r == SLOT_EMPTY && fetch_open && ring_pending[RING_LOW] && i_uci_idle && !high_next_held) begin
         fetch_low = 1'b1;
       end
     end
