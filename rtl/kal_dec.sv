@@ -638,8 +638,8 @@ module kal_dec
       abort_age_r <= '0;
       busy_r <= 1'b0;
     end else begin
-      if (i_start && o_idle) busy_r <= 1'b1;
       if (o_done) busy_r <= 1'b0;
+      if (i_start && o_idle) busy_r <= 1'b1;
       if (!running) abort_age_r <= '0;
       else if (abort_age_r != '0 || i_abort) abort_age_r <= abort_age_r + 5'd1;
     end
