@@ -56,7 +56,8 @@ on its own, and they carry the same columns.
      - An error on the descriptor beat that holds the result address leaves nowhere to write the result.
      - minor
      - Nothing is written, the ring, index and address are logged, the cause is counted, the interrupt is raised and the consumer index steps.
-     - test_jobq.py::jobq_fetch_error_each_beat. No top-level test (known issue).
+     - test_jobq.py::jobq_fetch_error_each_beat,
+       test_top_errors.py::test_kal_top_errors[descriptor_beat_errors]
    * - R9
      - UCI with CRC-6 at A = 12, K = 18, E = 18 selects N = 32 with 14 shortened positions, which leaves 18 positions for 21 bits.
      - minor

@@ -1459,17 +1459,20 @@ Descriptor read error
 
 If any beat of a descriptor read carries SLVERR or DECERR, the descriptor is
 discarded and nothing is written, because its result address cannot be
-trusted. The ring, index and address go to FETCH_ERR_*, FETCH_ERROR is raised
-and counted, and CONSUMER steps once every beat has arrived. No DONE bit is
-set.
+trusted. Its candidate list or payload is never read. The ring, index and
+address go to FETCH_ERR_*, FETCH_ERROR is raised and counted once for the
+descriptor however many beats fail, and CONSUMER steps once every beat has
+arrived. No DONE bit is set.
 
 Job read error
 ~~~~~~~~~~~~~~
 
 An error response on any beat of a candidate-list or UCI payload read ends the
-job with AXI_ERROR once the burst has completed. A PDCCH job's result has
-ATTEMPTS = CAND_COUNT with every attempt SKIPPED. A UCI job's result is the
-header. A read error makes the job AXI_ERROR even when an abort is pending.
+job with AXI_ERROR once the read has completed, without waiting for a bank. A
+PDCCH job's result has ATTEMPTS = CAND_COUNT with every attempt SKIPPED. A UCI
+job's result is the header. A candidate-list or payload read always runs to its
+last burst, also after an abort, and a read error makes the job AXI_ERROR even
+when an abort is pending.
 
 Result write error
 ~~~~~~~~~~~~~~~~~~
@@ -1477,7 +1480,9 @@ Result write error
 An error response on a result burst does not stop the result. The remaining
 bursts are written, the job retires as usual and CONSUMER steps. The address of
 the first failing burst goes to RESULT_ERR_ADDR_*, and RESULT_ERROR is raised
-and counted once for the job.
+and counted once for the job. When results of both rings fail, RESULT_ERR_ADDR_*
+follows the job that retires last. A result write error changes neither the job
+status nor the UCI packet of the job.
 
 Abort
 ~~~~~

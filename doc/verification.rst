@@ -112,11 +112,11 @@ Only the hardest units have a testbench of their own. The harness tops
        with gaps, flush of leaves in flight, reset in traffic.
      - 0x5047, 0x50A1, 0xF105, 0x4E5E
    * - test_list.py
-     - kal_list (L 8 and N 512, L 4 and N 32)
+     - kal_list_tb (L 8 and N 512, L 4 and N 32)
      - Random attempts of every mode and list size, failed path with another
        RNTI, two RNTIs on two paths, near-RNTI shadow, PBCH seed, early stop
        and gate, metric and offset saturation, reset.
-     - 0x4C15, 12, simulator seed 1
+     - 0x4C15, 12, simulator seed per build, 0x1157 and 0x2A0B
    * - test_core_smoke.py
      - kal_core
      - Clean PDCCH at N = 32 and 512 at every list size, NOCRC at N = 32,
@@ -129,6 +129,13 @@ Only the hardest units have a testbench of their own. The harness tops
        ties, saturation, NOCRC K = 1 to 4, PBCH), abort at seven points, and
        latency.
      - 0xC0DE, 0xAB0, 0x1A7
+   * - test_core_bound.py
+     - kal_core_formal (L 4 and N 32)
+     - Random codes, attempt parameters, channel LLRs, aborts and resets
+       against the watchdog bound, the longest attempt of 62 cycles and abort
+       to ``o_done`` in two cycles, with the proof properties as concurrent
+       SVA. A start in the cycle of ``o_done``.
+     - 0xB0D, 0xD0E
    * - test_srch.py
      - kal_srch_tb
      - Candidate walk field by field, short packet, nested dedup in both
@@ -202,6 +209,105 @@ job has retired.
    * - capacity
      - 48 attempts at N = 512, L = 8 and eight RNTIs after the last LLR beat.
      - 102
+
+Error tests
+~~~~~~~~~~~
+
+``test_top_errors.py`` replaces the cocotbext-axi RAM with our own AXI4
+subordinate (``kal_axi_err_mem.py``), because the RAM model cannot return
+error responses. It answers SLVERR, DECERR or EXOKAY on chosen beats of chosen
+address ranges, holds its ready and valid outputs low at random, delays
+responses, and drives random ``rid``, ``bid`` and ``rlast``. A burst that gets
+an error still reads and writes memory, so a result whose write failed is
+compared with the model in full. Every case runs with jobs on the other ring.
+Each one checks the result records and UCI packets against the model,
+FETCH_ERR_* and RESULT_ERR_ADDR_*, all nine error counters, IRQ_STATUS with its
+W1C clear and ``o_irq`` under IRQ_ENABLE, the consumer index, and that nothing
+is written outside the expected result records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - descriptor_beat_errors
+     - SLVERR and DECERR on each descriptor beat in both rings (PDCCH, PBCH
+       and UCI descriptors), every beat failing, both rings failing together,
+       CONSUMER stepping only after the last beat, a counter clear. Nothing is
+       read or written for the failed descriptor, no DONE bit is set, and the
+       next job runs.
+     - 201
+   * - job_read_errors
+     - Candidate-list and UCI payload errors on the first, a middle, the last
+       and every beat, across a 4 KB boundary, on a 16-beat payload, with an
+       abort pending and with no bank for the slot. EXOKAY is success.
+     - 202
+   * - result_write_errors
+     - Result write errors on the first beat, on a beat of a later burst, on
+       both, on the burst after a 4 KB boundary, on PDCCH, PBCH, UCI and
+       AXI_ERROR results and on both rings together, with late responses.
+     - 203
+   * - reset_in_error_burst
+     - Reset in a failing descriptor read, candidate-list read and result
+       write, then a register write and read in the first cycle after reset.
+       Logs, counters and IRQ bits are cleared and the block runs on.
+     - 204
+
+The abort in ``job_read_errors`` lands while the first burst of a candidate
+list is in flight. CYCLES of a job that ends on a read error is not compared,
+and neither are counter saturation at 65,535 or a W1C clear in the cycle of a
+new error.
+
+Ring tests
+~~~~~~~~~~
+
+``test_top_rings.py`` runs both rings together on ``kal_top``. Its helper
+``kal_rings_env.py`` watches every ``m_axis_uci`` beat, checks that a stalled
+beat is held unchanged and that every started packet ends with ``tlast``, and
+finds each job's descriptor read, payload or candidate-list read and result
+write in the AXI4 logs. UCI bits are checked against the model and against a
+py3gpp chain of ``nrCRCEncode``, ``nrPolarEncode``, ``nrRateMatchPolar``
+(called with E >= N only) and py3gpp's sub-block interleaver. Pre-freezing, PC
+bits and the channel interleaver are written in the test from 3GPP TS 38.212.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - rings_mixed
+     - Twelve UCI jobs among nine PDCCH and PBCH jobs, posted on each ring
+       while the other is busy. Results and UCI bits against the model and
+       py3gpp, ring order, no UCI fetch before the previous packet has left,
+       and UCI jobs running while a decode job waits for its bank.
+     - 201, 2011
+   * - rings_priority
+     - The same run. No UCI job starts while a high-ring job has been posted
+       with its bank READY.
+     - 201
+   * - uci_coded_bits
+     - 52 UCI jobs under random stalls. N = 1024 with CRC-6 and PC bits and
+       with CRC-11 in each rate-matching class, limits of A and E, random
+       sizes, jobs without a packet, and a wrapping ring.
+     - 202, 2021 to 2023
+   * - abort_streaming_uci
+     - Abort with a UCI packet streaming and a decode job waiting. The waiting
+       job ends ABORTED, the packet ends with ``tlast``, and ENABLE reads 1
+       until the abort completes. Then an abort during UCI encoding.
+     - 203, 2031, 2032
+   * - test_uci_peer_matrix
+     - The model against the py3gpp chain on every UCI case, without
+       simulation.
+     - 202
+
+The priority rule can only be checked through the ports where the job that
+becomes READY does so during UCI encoding, because after a UCI job the engine
+waits for its packet and a waiting job blocks its own ring. The check allows 8
+cycles after a PRODUCER write or a ``tlast``.
 
 Requirement targets
 -------------------
@@ -360,12 +466,40 @@ SymbiYosys at N = 32 and L = 4.
      - dv/formal/kal_jobq.sby, bounded at depth 22
    * - Every attempt ends within a cycle bound
      - kal_dec: the watchdog never fires and abort ends within 16 cycles,
-       kal_srch: abort age at most 16
-     - not proved, the tests bound every attempt at
-       4 x 1,200 x N / 512 + 400 cycles
+       kal_srch: abort age at most 16, kal_core_formal: age at most 62 and
+       142 cycles, abort to ``o_done`` in two cycles
+     - dv/formal/kal_core.sby task prove, k-induction at depth 4, and task
+       bound, bounded at depth 160
 
 The metric task of ``kal_list.sby`` proves the normalized metrics at depth 4,
 and its reach task covers the list states at depth 16.
+
+``kal_core.sby`` runs kal_core at N = 32 and L = 4 with free starts, aborts,
+resets, channel LLRs and tables. Starts follow the core interface, and the
+tables hold from the start with leaf classes that follow the frozen mask. The
+script cuts kal_list's all-failed and gate flags, its outcome and its trace to
+free values, which removes the metric datapath, and the harness assumes a final
+status of HIT, NO_HIT or GATED. The prove task shows by k-induction that every
+attempt ends within 82 cycles, never as WATCHDOG (bound 142), that an abort
+reaches ``o_done`` in two cycles and that the result's cycle count is the
+attempt's age. Lemmas on the sequencer bound the cycles between leaves to 9.
+The bound task checks the same properties and the longest attempt of 62 cycles
+to depth 160, and with a limit of 61 it fails at depth 64. The reach task covers
+a final outcome after every leaf, an early stop and an abort after 40 cycles.
+The uncut core reached depth 64 in abc bmc3 before a 600 s time-out, which is
+one longest attempt from reset but not the watchdog bound, so it is not part of
+the proof.
+
+The reduced builds of the layout are tested too. ``test_rrec_reduced`` runs
+repetition, puncturing, shortening and the random codes at LOG_N_MAX = 8, and
+``test_srch_reduced`` runs the full hit list (12 hits), both nested
+deduplication cases, the short packet, the abort and the deadline during a
+decode at ATTEMPTS = 12.
+
+The kal_list tests run on the harness ``kal_list_tb``, which holds the unit in
+reset from time 0 until the testbench's first reset, because Verilator
+evaluates the clocked assertions once at time 0 on the random initial state.
+Each configuration runs on three seeds.
 
 Coverage
 --------

@@ -11,9 +11,12 @@ export SDC_FILE = $(KALMIA_HOME)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# kal_tree and kal_sort exceed 40,000 cells at full size, so their layout runs with four paths (and N = 64 for kal_tree)
+# Units over 40,000 cells at full size are laid out with fewer paths, entries or code length
 PNR_PARAMS_kal_tree ?= L 4 LOG_N_MAX 6
 PNR_PARAMS_kal_sort ?= L 4
+PNR_PARAMS_kal_list ?= L 4 LOG_N_MAX 8
+PNR_PARAMS_kal_srch ?= ATTEMPTS 12
+PNR_PARAMS_kal_rrec ?= LOG_N_MAX 8
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
 
 # SRAM MACROS
