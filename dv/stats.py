@@ -209,109 +209,158 @@ def accuracy(args):
 
 # FALSE DETECTION
 
-def false_block(task):
-    category, worker, attempts, chunk, seed, near_bits, settings = task
-    rng = np.random.default_rng([seed, CATEGORIES.index(category), worker])
-    done = 0
-    passes = []
-    shadowed = 0
-    statuses = {}
-    while done < attempts:
-        al = int(rng.choice([1, 2, 4, 8, 16]))
-        a_len = int(rng.integers(12, 141)) if al > 1 else int(rng.integers(12, 60))
-        e = CCE_LLRS * al
-        code = build_code(a_len, e)
-        count = min(chunk, attempts - done)
-        n_rnti = int(rng.integers(0, 1 << 16))
-        scramble = km.gold_sequence(km.pdcch_c_init(n_rnti, N_ID), e)
-        rntis = tuple(int(r) for r in rng.choice(1 << 16, 8, replace=False))
-        shape = (count, al, CCE_LLRS)
-        sent, sigma = -1, 0.0
+def false_chunk(category, chunk_index, chunk, seed, near_bits):
+    """Stimulus of one chunk of attempts. Every chunk draws from its own seed and always draws a whole chunk, so an
+    attempt is found again from the seed, category, chunk size and attempt number alone."""
+    rng = np.random.default_rng([seed, CATEGORIES.index(category), chunk_index])
+    al = int(rng.choice([1, 2, 4, 8, 16]))
+    a_len = int(rng.integers(12, 141)) if al > 1 else int(rng.integers(12, 60))
+    e = CCE_LLRS * al
+    n_rnti = int(rng.integers(0, 1 << 16))
+    rntis = tuple(int(r) for r in rng.choice(1 << 16, 8, replace=False))
+    shape = (chunk, al, CCE_LLRS)
+    stimulus = {"al": al, "a": a_len, "e": e, "n_rnti": n_rnti, "rntis": rntis, "sent": -1, "sigma": 0.0,
+                "density": 0.0}
 
-        if category == "noise":
-            port = np.clip(np.round(rng.normal(0, 30, shape)), -128, 127).astype(np.int64)
-        elif category == "all-zero":
-            port = np.zeros(shape, dtype=np.int64)
-        elif category == "saturated":
-            port = rng.choice([-128, 127], shape)
-        elif category == "sparse":
-            port = np.where(rng.random(shape) < rng.uniform(0.02, 0.6),
-                            rng.choice([-127, -40, 40, 127], shape), 0)
-        else:
-            if category == "wrong-rnti":
+    if category == "noise":
+        port = np.clip(np.round(rng.normal(0, 30, shape)), -128, 127).astype(np.int64)
+    elif category == "all-zero":
+        port = np.zeros(shape, dtype=np.int64)
+    elif category == "saturated":
+        port = rng.choice([-128, 127], shape)
+    elif category == "sparse":
+        stimulus["density"] = rng.uniform(0.02, 0.6)
+        port = np.where(rng.random(shape) < stimulus["density"], rng.choice([-127, -40, 40, 127], shape), 0)
+    else:
+        if category == "wrong-rnti":
+            sent = int(rng.integers(0, 1 << 16))
+            while sent in rntis:
                 sent = int(rng.integers(0, 1 << 16))
-                while sent in rntis:
-                    sent = int(rng.integers(0, 1 << 16))
+        else:
+            # another terminal's RNTI a few low bits away from a listed one, or one bit anywhere (near_bits 0)
+            if near_bits:
+                sent = rntis[int(rng.integers(0, 8))] ^ int(rng.integers(1, 1 << near_bits))
             else:
-                # another terminal's RNTI a few low bits away from a listed one, or one bit anywhere (near_bits 0)
-                if near_bits:
-                    sent = rntis[int(rng.integers(0, 8))] ^ int(rng.integers(1, 1 << near_bits))
-                else:
-                    sent = rntis[int(rng.integers(0, 8))] ^ (1 << int(rng.integers(0, 16)))
-                while sent in rntis:
-                    sent ^= 1 << int(rng.integers(0, near_bits or 16))
-            payload = rng.integers(0, 2, (count, a_len))
-            bits = np.stack([km.encode_dci(p, sent, e)[1] for p in payload]) ^ scramble
-            sigma = rng.uniform(0.05, 1.2)
-            received = (1 - 2 * bits) + rng.normal(0, sigma, bits.shape)
-            port = port_llrs(received).reshape(shape)
+                sent = rntis[int(rng.integers(0, 8))] ^ (1 << int(rng.integers(0, 16)))
+            while sent in rntis:
+                sent ^= 1 << int(rng.integers(0, near_bits or 16))
+        scramble = km.gold_sequence(km.pdcch_c_init(n_rnti, N_ID), e)
+        payload = rng.integers(0, 2, (chunk, a_len))
+        bits = np.stack([km.encode_dci(p, sent, e)[1] for p in payload]) ^ scramble
+        stimulus["sigma"] = rng.uniform(0.05, 1.2)
+        received = (1 - 2 * bits) + rng.normal(0, stimulus["sigma"], bits.shape)
+        port = port_llrs(received).reshape(shape)
+        stimulus["sent"] = sent
+    return port, stimulus
 
-        status, out = fixed_decode(port, code, scramble, rntis, settings)
-        for value in status:
-            statuses[NAMES[int(value)]] = statuses.get(NAMES[int(value)], 0) + 1
-        shadowed += int(out.shadowed.sum())
-        for index in np.flatnonzero(status == HIT):
-            passes.append({"category": category, "attempt": done + int(index), "worker": worker, "al": al,
-                           "a": a_len, "e": e, "rnti_idx": int(out.rnti_idx[index]),
-                           "rnti": rntis[int(out.rnti_idx[index])], "sent": sent, "sigma": sigma,
-                           "abs": int(out.abs_metric[index]), "gap": int(out.shadow_gap[index])})
-        done += count
-    return category, done, passes, shadowed, statuses
+
+def false_task(task):
+    category, chunk_index, count, chunk, seed, near_bits, settings = task
+    port, stimulus = false_chunk(category, chunk_index, chunk, seed, near_bits)
+    code = build_code(stimulus["a"], stimulus["e"])
+    scramble = km.gold_sequence(km.pdcch_c_init(stimulus["n_rnti"], N_ID), stimulus["e"])
+    status, out = fixed_decode(port[:count], code, scramble, stimulus["rntis"], settings)
+    statuses = {}
+    for value in status:
+        statuses[NAMES[int(value)]] = statuses.get(NAMES[int(value)], 0) + 1
+    passes = []
+    for index in np.flatnonzero(status == HIT):
+        passes.append(dict(stimulus, category=category, attempt=chunk_index * chunk + int(index),
+                           rnti_idx=int(out.rnti_idx[index]), abs=int(out.abs_metric[index]),
+                           gap=int(out.shadow_gap[index]), payload=out.payload[index].tolist()))
+    return category, count, passes, int(out.shadowed[:count].sum()), statuses
+
+
+def pass_line(entry, args):
+    listed = " ".join(f"{rnti:#06x}" for rnti in entry["rntis"])
+    sent = f"{entry['sent']:#06x}" if entry["sent"] >= 0 else "none"
+    payload = "".join(str(bit) for bit in entry["payload"])
+    return (f"  false pass: {entry['category']} attempt {entry['attempt']} AL {entry['al']} A {entry['a']}"
+            f" n_RNTI {entry['n_rnti']:#06x} RNTIs {listed} hit index {entry['rnti_idx']} sent {sent}"
+            f" sigma {entry['sigma']:.3f} density {entry['density']:.3f} metric {entry['abs']}"
+            f" shadow gap {entry['gap']} payload {payload}\n"
+            f"    replay: python dv/stats.py false-detection {replay_flags(args)}"
+            f" --replay {entry['category']}:{entry['attempt']}")
+
+
+def replay_flags(args):
+    flags = [f"--seed {args.seed}", f"--chunk {args.chunk}", f"--near-bits {args.near_bits}",
+             f"--metric-thr {args.metric_thr}", f"--norm-target {args.norm_target}",
+             f"--shadow-margin {args.shadow_margin}", f"--shadow-scale {args.shadow_scale}"]
+    flags += ["--no-gate"] * args.no_gate + ["--no-shadow"] * args.no_shadow
+    return " ".join(flags)
+
+
+def false_replay(args, settings):
+    """Decode one attempt again and write its port LLRs, (AL, 108) int8, to --save."""
+    category, _, attempt = args.replay.partition(":")
+    if category not in CATEGORIES or not attempt.isdigit():
+        print(f"--replay needs CATEGORY:ATTEMPT with a category of {', '.join(CATEGORIES)}")
+        return 1
+    chunk_index, index = divmod(int(attempt), args.chunk)
+    port, stimulus = false_chunk(category, chunk_index, args.chunk, args.seed, args.near_bits)
+    code = build_code(stimulus["a"], stimulus["e"])
+    scramble = km.gold_sequence(km.pdcch_c_init(stimulus["n_rnti"], N_ID), stimulus["e"])
+    status, out = fixed_decode(port[index:index + 1], code, scramble, stimulus["rntis"], settings)
+    print(f"settings {settings}")
+    print(f"{category} attempt {attempt}: AL {stimulus['al']} A {stimulus['a']} E {stimulus['e']}"
+          f" n_RNTI {stimulus['n_rnti']:#06x} RNTIs {' '.join(f'{r:#06x}' for r in stimulus['rntis'])}"
+          f" sent {stimulus['sent'] if stimulus['sent'] < 0 else hex(stimulus['sent'])} sigma {stimulus['sigma']:.3f} density {stimulus['density']:.3f}")
+    print(f"status {NAMES[int(status[0])]} RNTI index {int(out.rnti_idx[0])} metric {int(out.abs_metric[0])}"
+          f" shadow gap {int(out.shadow_gap[0])} shadowed {bool(out.shadowed[0])}"
+          f" payload {''.join(str(int(bit)) for bit in out.payload[0])}")
+    if args.save:
+        np.save(args.save, port[index].astype(np.int8))
+        print(f"port LLRs written to {args.save}")
+    return 0
 
 
 def false_detection(args):
     settings = decoder_settings(args)
+    if args.replay:
+        return false_replay(args, settings)
     categories = args.categories.split(",")
-    per_category = args.attempts // len(categories)
+    unknown = [category for category in categories if category not in CATEGORIES]
+    if unknown or args.chunk < 1:
+        print(f"unknown categories {unknown}, choose from {', '.join(CATEGORIES)}" if unknown else "--chunk below 1")
+        return 1
+
+    # Every category gets the same count, rounded up so the total is never below --attempts
+    per_category = -(-args.attempts // len(categories))
     tasks = []
     for category in categories:
-        share = -(-per_category // args.jobs)
-        for worker in range(args.jobs):
-            size = min(share, per_category - worker * share)
-            if size > 0:
-                tasks.append((category, worker, size, args.chunk, args.seed, args.near_bits, settings))
+        for chunk_index in range(-(-per_category // args.chunk)):
+            count = min(args.chunk, per_category - chunk_index * args.chunk)
+            tasks.append((category, chunk_index, count, args.chunk, args.seed, args.near_bits, settings))
+    start_time = time.time()
     with Pool(args.jobs) as pool:
-        blocks = pool.map(false_block, tasks, chunksize=1)
+        blocks = list(pool.imap_unordered(false_task, tasks, chunksize=1))
+    seconds = time.time() - start_time
 
-    print(f"settings {settings}, seed {args.seed}, near-RNTI bits {args.near_bits}")
+    print(f"settings {settings}, seed {args.seed}, chunk {args.chunk}, near-RNTI bits {args.near_bits}")
     total = 0
     every_pass = []
     for category in categories:
         mine = [block for block in blocks if block[0] == category]
         done = sum(block[1] for block in mine)
-        passes = [entry for block in mine for entry in block[2]]
+        passes = sorted((entry for block in mine for entry in block[2]), key=lambda entry: entry["attempt"])
         shadowed = sum(block[3] for block in mine)
         statuses = {}
         for block in mine:
             for name, count in block[4].items():
                 statuses[name] = statuses.get(name, 0) + count
-        for entry in passes[:args.print_limit]:
-            print(f"  false pass: {category} worker {entry['worker']} attempt {entry['attempt']} AL {entry['al']}"
-                  f" A {entry['a']} RNTI index {entry['rnti_idx']} listed {entry['rnti']:#06x} sent {entry['sent']:#06x}"
-                  f" sigma {entry['sigma']:.3f} metric {entry['abs']} per 256 LLRs {entry['abs'] * 256 / entry['e']:.0f}"
-                  f" shadow gap {entry['gap']}")
-        if len(passes) > args.print_limit:
-            print(f"  ({len(passes) - args.print_limit} more false passes not printed)")
-        gaps = sorted({entry["gap"] for entry in passes})
+        for entry in passes:
+            print(pass_line(entry, args))
         if passes:
-            print(f"  shadow gaps of the false passes: {gaps}, chunks with a pass: "
-                  f"{len({(entry['worker'], entry['attempt'] // args.chunk) for entry in passes})}")
+            print(f"  shadow gaps of the false passes: {sorted({entry['gap'] for entry in passes})}")
         detail = ", ".join(f"{name} {count}" for name, count in sorted(statuses.items()))
         print(f"{category}: {done} attempts, {len(passes)} false passes, {shadowed} shadowed ({detail})", flush=True)
         total += done
         every_pass += passes
 
-    print(f"total: {total} attempts, {len(every_pass)} false passes (target at most 1 in 50,000)")
+    failed = len(every_pass) * 50000 > total or total < args.attempts
+    print(f"total: {total} attempts, {len(every_pass)} false passes in {seconds:.0f} s with {args.jobs} processes,"
+          f" {'fails' if failed else 'meets'} the target of at most 1 in 50,000")
     if args.scan_thr:
         if settings["gate"] or settings["shadow"]:
             print("scans need --no-gate and --no-shadow")
@@ -326,7 +375,7 @@ def false_detection(args):
                 rule = f"shadow scale {scale}" if scale else f"shadow margin {margin}"
                 detail = ", ".join(f"{category} {count}" for category, count in counts.items())
                 print(f"  rule METRIC_THR {thr}, {rule}: {sum(counts.values())} false passes ({detail})")
-    return 1 if len(every_pass) * 50000 > max(total, 1) else 0
+    return 1 if failed else 0
 
 
 def float_list(text):
@@ -349,11 +398,12 @@ def main():
     runs[0].add_argument("--points-2", type=float_list, default=[], help="Es/N0 points at AL 2")
     runs[0].add_argument("--points-8", type=float_list, default=[], help="Es/N0 points at AL 8 (1.5 dB up when erased)")
     runs[1].add_argument("--attempts", type=int, default=50000)
-    runs[1].add_argument("--chunk", type=int, default=500)
+    runs[1].add_argument("--chunk", type=int, default=50, help="attempts that share AL, A and RNTIs")
     runs[1].add_argument("--seed", type=int, default=2)
     runs[1].add_argument("--categories", default=",".join(CATEGORIES))
-    runs[1].add_argument("--print-limit", type=int, default=1000000)
     runs[1].add_argument("--near-bits", type=int, default=4, help="near RNTIs differ in these low bits, 0 for one bit anywhere")
+    runs[1].add_argument("--replay", help="decode one attempt again, given as CATEGORY:ATTEMPT")
+    runs[1].add_argument("--save", help="with --replay, the .npy file for the attempt's port LLRs")
     for run in runs:
         run.add_argument("--jobs", type=int, default=4)
         run.add_argument("--metric-thr", type=int, default=METRIC_THR)
