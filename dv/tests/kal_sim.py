@@ -5,6 +5,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 import zlib
 from contextlib import contextmanager
 from pathlib import Path
@@ -30,6 +31,15 @@ if COVERAGE:
 else:
     SIM_ROOT = REPO / "build" / "sim"
 TIMESCALE = ("1ns", "1ps")
+
+# Every model build compiles Verilator's runtime again, so its objects are shared through one cache per checkout.
+os.environ.setdefault("OBJCACHE", str(TESTS_DIR / "object_cache.sh"))
+os.environ.setdefault("KAL_OBJECT_CACHE", str(REPO / "build" / "objects"))
+
+# Each build compiles with four jobs, so the builds of every pytest worker hold one of a few slots to bound the
+# compilers, and their memory, on the machine. The mutant copies share a pool of their own.
+BUILD_SLOT_DIR = Path(os.environ.get("KAL_BUILD_SLOT_DIR", REPO / "build" / "slots"))
+BUILD_SLOTS = max(1, int(os.environ.get("KAL_BUILD_SLOTS", "3")))
 
 # The simulator inherits this process's sys.path as its PYTHONPATH.
 for path in (TESTS_DIR, MODEL_DIR):
@@ -80,6 +90,26 @@ def _locked(path):
             fcntl.flock(handle, fcntl.LOCK_UN)
 
 
+@contextmanager
+def _build_slot():
+    BUILD_SLOT_DIR.mkdir(parents=True, exist_ok=True)
+    while True:
+        for slot in range(BUILD_SLOTS):
+            handle = open(BUILD_SLOT_DIR / f"{slot}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                fcntl.flock(handle, fcntl.LOCK_UN)
+                handle.close()
+            return
+        time.sleep(1.0)
+
+
 def build(name, top, filelists=(), sources=(), parameters=None, defines=None, build_args=()):
     """Build the Verilator model build/sim/<name>/ once and reuse it while its inputs are unchanged.
 
@@ -110,16 +140,17 @@ def build(name, top, filelists=(), sources=(), parameters=None, defines=None, bu
             if stamp.exists():
                 stamp.unlink()
             runner = get_runner("verilator")
-            runner.build(
-                sources=all_sources,
-                hdl_toplevel=top,
-                parameters=parameters,
-                defines=defines,
-                build_args=args,
-                build_dir=build_dir,
-                timescale=TIMESCALE,
-                log_file=build_dir / "build.log",
-            )
+            with _build_slot():
+                runner.build(
+                    sources=all_sources,
+                    hdl_toplevel=top,
+                    parameters=parameters,
+                    defines=defines,
+                    build_args=args,
+                    build_dir=build_dir,
+                    timescale=TIMESCALE,
+                    log_file=build_dir / "build.log",
+                )
             stamp.write_text(key)
     _built[name] = key
     return build_dir
