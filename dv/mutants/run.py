@@ -1,5 +1,6 @@
 import argparse
 import csv
+import math
 import os
 import re
 import shutil
@@ -7,8 +8,9 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
+from xml.etree import ElementTree
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.csv"
@@ -16,8 +18,11 @@ WAIVERS = REPO / "dv" / "mutants" / "waived.csv"
 WORK = REPO / "build" / "mutants"
 RESULTS = WORK / "results.csv"
 COPIED = ("rtl", "dv", "include", "doc")
-# Each copy builds its own Verilator model, so two cores are left for the builds and at most six runs go at once
+# Each copy builds its own Verilator model, so two cores are left for the builds and at most six runs go at once.
+# The copies build in two slots of their own, beside the checkout's test run, and share its runtime objects.
 MAX_JOBS = max(1, min(6, (os.cpu_count() or 2) - 2))
+BUILD_SLOTS = 2
+OBJECTS = REPO / "build" / "objects"
 MAX_WAIVERS = 2
 
 KILLED = "killed"
@@ -94,7 +99,7 @@ def apply(row, root):
 
 def prune(root):
     """Drop the simulator builds of a finished run and keep its logs."""
-    sim = root / "build" / "sim"
+    sim = root / "build" / "coverage"
     if not sim.exists():
         return
     for path in sorted(sim.rglob("*"), reverse=True):
@@ -113,7 +118,10 @@ def run_test(root, test, timeout):
     env["PYTHONPATH"] = os.pathsep.join([str(root / "dv" / "tests"), str(root / "dv" / "model")])
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     env.pop("PYTEST_ADDOPTS", None)
-    env.pop("KAL_COVERAGE", None)
+    env["KAL_COVERAGE"] = "1"
+    env.setdefault("KAL_OBJECT_CACHE", str(OBJECTS))
+    env["KAL_BUILD_SLOT_DIR"] = str(WORK / "slots")
+    env["KAL_BUILD_SLOTS"] = str(BUILD_SLOTS)
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-p", "no:xdist", test]
     start = time.monotonic()
     with open(root / "pytest.log", "w") as log:
@@ -130,7 +138,7 @@ def run_test(root, test, timeout):
 
 def built_models(root):
     """(built, failed) simulator models under the copy."""
-    sim = root / "build" / "sim"
+    sim = root / "build" / "coverage"
     if not sim.exists():
         return [], []
     models = [path for path in sim.iterdir() if path.is_dir()]
@@ -181,6 +189,32 @@ def run_baseline(test, timeout, keep):
     return code == 0 and built and not failed, seconds
 
 
+def read_junit(path, tests, timeout):
+    """Pass or fail of each test in the junit file of a coverage run, once the file is there.
+
+    The run that writes the file may still be going, so this waits for it, at most timeout seconds. A test passes only
+    when the file has at least one case of it and none of them failed, erred or was skipped.
+    """
+    deadline = time.monotonic() + timeout
+    while not path.exists():
+        if time.monotonic() > deadline:
+            print(f"mutants: {path} did not appear within {timeout:.0f} s", flush=True)
+            return {test: False for test in tests}
+        time.sleep(5.0)
+    cases = {}
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        module = case.get("classname", "").split(".")[-1]
+        name = case.get("name", "").split("[")[0]
+        passed = not any(child.tag in ("failure", "error", "skipped") for child in case)
+        cases.setdefault((module, name), []).append(passed)
+    passing = {}
+    for test in tests:
+        file, _, name = test.partition("::")
+        found = cases.get((Path(file).stem, name), [])
+        passing[test] = bool(found) and all(found)
+    return passing
+
+
 # RESULTS
 
 
@@ -198,6 +232,48 @@ def write_results(rows, statuses):
             writer.writerow(dict(row, status=statuses.get(row["id"], previous.get(row["id"], ""))))
 
 
+# SCHEDULE
+
+
+def schedule(chosen, tests, jobs, timeout, keep):
+    """Run the unmutated tests and the rows from one queue, so no row waits for the slowest unmutated run.
+
+    A kill by a test that already fails proves nothing, so every row of a failing test ends as BASELINE_FAILS,
+    whatever its own run gave. The rows of the slowest tests start first, and a test whose unmutated run is
+    still going counts as slow. Returns the statuses and the failing tests.
+    """
+    seconds = {}
+    failed_tests = set()
+    statuses = {}
+    waiting_tests = list(tests)
+    waiting_rows = list(chosen)
+    running = {}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        while waiting_tests or waiting_rows or running:
+            while len(running) < jobs and (waiting_tests or waiting_rows):
+                if waiting_tests:
+                    test = waiting_tests.pop(0)
+                    running[pool.submit(run_baseline, test, timeout, keep)] = ("baseline", test)
+                else:
+                    row = max(waiting_rows, key=lambda row: seconds.get(row["test"], math.inf))
+                    waiting_rows.remove(row)
+                    running[pool.submit(run_row, row, timeout, keep)] = ("mutant", row)
+            done, _ = wait(running, return_when=FIRST_COMPLETED)
+            for future in done:
+                kind, item = running.pop(future)
+                if kind == "baseline":
+                    passed, seconds[item] = future.result()
+                    print(f"baseline {item}: {'pass' if passed else 'FAIL'} ({seconds[item]:.0f} s)", flush=True)
+                    if not passed:
+                        failed_tests.add(item)
+                        waiting_rows = [row for row in waiting_rows if row["test"] != item]
+                else:
+                    status, row_seconds = future.result()
+                    statuses[item["id"]] = status
+                    print(f"mutant {item['id']:>3} {item['unit']:<14} {status:<12} ({row_seconds:.0f} s)", flush=True)
+    return statuses, failed_tests
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ids", help="rows to run, such as 1,4,7-9")
@@ -205,6 +281,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=MAX_JOBS)
     parser.add_argument("--timeout", type=float, default=3600.0, help="wall-clock seconds per test run")
     parser.add_argument("--no-baseline", action="store_true", help="skip the unmutated run of each test")
+    parser.add_argument("--baseline-from", type=Path,
+                        help="junit file of a coverage run of this checkout to take the unmutated results from")
     parser.add_argument("--keep", action="store_true", help="keep the simulator builds of every copy")
     parser.add_argument("--apply-only", action="store_true", help="check that every row applies, run nothing")
     args = parser.parse_args()
@@ -224,27 +302,17 @@ def main():
         sys.exit(1 if gone else 0)
     jobs = max(1, min(args.jobs, MAX_JOBS))
     WORK.mkdir(parents=True, exist_ok=True)
-    statuses = {}
-
-    # Unmutated runs first, since a kill by a test that already fails proves nothing
     tests = sorted({row["test"] for row in chosen})
-    if not args.no_baseline:
-        with ThreadPoolExecutor(max_workers=jobs) as pool:
-            passing = dict(zip(tests, pool.map(lambda t: run_baseline(t, args.timeout, args.keep), tests)))
-        for test, (passed, seconds) in passing.items():
-            print(f"baseline {test}: {'pass' if passed else 'FAIL'} ({seconds:.0f} s)", flush=True)
-        for row in chosen:
-            if not passing[row["test"]][0]:
-                statuses[row["id"]] = BASELINE_FAILS
-    runnable = [row for row in chosen if row["id"] not in statuses]
-
-    def one(row):
-        status, seconds = run_row(row, args.timeout, args.keep)
-        print(f"mutant {row['id']:>3} {row['unit']:<14} {status:<12} ({seconds:.0f} s)", flush=True)
-        return row["id"], status
-
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        statuses.update(pool.map(one, runnable))
+    own_baseline = not (args.no_baseline or args.baseline_from)
+    statuses, failed_tests = schedule(chosen, tests if own_baseline else [], jobs, args.timeout, args.keep)
+    if args.baseline_from:
+        passing = read_junit(args.baseline_from, tests, args.timeout)
+        for test in tests:
+            print(f"baseline {test}: {'pass' if passing[test] else 'FAIL'} in {args.baseline_from}", flush=True)
+        failed_tests |= {test for test in tests if not passing[test]}
+    for row in chosen:
+        if row["test"] in failed_tests:
+            statuses[row["id"]] = BASELINE_FAILS
     write_results(rows, statuses)
 
     # Summary
