@@ -26,8 +26,30 @@ PYTEST_FLAGS ?= -n auto
 
 all: lint elab test
 
-# Every check that CI runs, in order
-ci: lint elab test coverage formal mutants
+# Every check of CI, each run once. The coverage run is the test run, so the plain builds of `test` are not made.
+# The other checks run beside it at a lower priority and take the cores the tests leave idle, and their output is
+# printed when they end. The mutant run takes its unmutated results from the coverage run's junit file.
+CI_DIR := build/ci
+CI_BESIDE := lint elab formal mutants
+
+ci:
+	@rm -rf $(CI_DIR) $(COVERAGE_JUNIT)
+	@mkdir -p $(CI_DIR); names=($(CI_BESIDE)); pids=(); SECONDS=0; \
+	for name in "$${names[@]}"; do \
+	  flags=(); if [[ $$name == mutants ]]; then flags=(MUTANTS_FLAGS="--baseline-from $(COVERAGE_JUNIT)"); fi; \
+	  ( SECONDS=0; status=0; nice -n 10 $(MAKE) --no-print-directory $$name "$${flags[@]}" || status=$$?; \
+	    echo "ci: $$name took $$SECONDS s"; exit $$status ) > $(CI_DIR)/$$name.log 2>&1 & \
+	  pids+=($$!); \
+	done; \
+	failed=""; \
+	$(MAKE) --no-print-directory coverage || failed=" coverage"; \
+	echo "ci: coverage took $$SECONDS s"; \
+	for i in "$${!names[@]}"; do \
+	  wait $${pids[i]} || failed="$$failed $${names[i]}"; \
+	  echo; cat $(CI_DIR)/$${names[i]}.log; \
+	done; \
+	echo "ci: $$SECONDS s in all"; \
+	if [[ -n "$$failed" ]]; then echo "ci failed:$$failed"; exit 1; fi
 
 lint: format-check lint-verilator lint-slang
 
@@ -81,17 +103,26 @@ elab:
 test:
 	$(PYTHON) -m pytest $(PYTEST_FLAGS) dv/tests
 
-# Proofs at small sizes; sby fails on a counterexample and on an undecided or timed-out task
+# Proofs at small sizes; sby fails on a counterexample and on an undecided or timed-out task. Up to FORMAL_PARALLEL
+# sby files run at once, each writing its exit code, and no sby file at all is a failure.
 FORMAL_DIR := build/formal
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_PARALLEL ?= 4
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@failed=""; \
+	@if [[ -z "$(FORMAL_JOBS)" ]]; then echo "formal: no sby file in dv/formal"; exit 1; fi
+	@for job in $(FORMAL_JOBS); do \
+	  while (( $$(jobs -rp | wc -l) >= $(FORMAL_PARALLEL) )); do wait -n || true; done; \
+	  rm -f $(FORMAL_DIR)/$$job.code; \
+	  ( status=0; (cd dv/formal && sby -f --prefix ../../$(FORMAL_DIR)/$$job $$job.sby) > $(FORMAL_DIR)/$$job.log 2>&1 \
+	    || status=$$?; echo $$status > $(FORMAL_DIR)/$$job.code ) & \
+	done; \
+	wait; \
+	failed=""; \
 	for job in $(FORMAL_JOBS); do \
 	  echo "sby $$job"; \
-	  (cd dv/formal && sby -f --prefix ../../$(FORMAL_DIR)/$$job $$job.sby) > $(FORMAL_DIR)/$$job.log 2>&1 \
-	    || failed="$$failed $$job"; \
+	  [[ "$$(cat $(FORMAL_DIR)/$$job.code 2>/dev/null)" == 0 ]] || failed="$$failed $$job"; \
 	  grep -E "summary|DONE" $(FORMAL_DIR)/$$job.log | tail -n 8; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "formal failed:$$failed"; exit 1; fi
