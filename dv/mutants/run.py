@@ -239,10 +239,11 @@ def schedule(chosen, tests, jobs, timeout, keep):
     """Run the unmutated tests and the rows from one queue, so no row waits for the slowest unmutated run.
 
     A kill by a test that already fails proves nothing, so every row of a failing test ends as BASELINE_FAILS,
-    whatever its own run gave. The rows of the slowest tests start first, and a test whose unmutated run is
-    still going counts as slow. Returns the statuses and the failing tests.
+    whatever its own run gave. The first run of every test starts early, and after that the rows of the slowest
+    tests go first, so a long build does not start last. Returns the statuses and the failing tests.
     """
     seconds = {}
+    started = set()
     failed_tests = set()
     statuses = {}
     waiting_tests = list(tests)
@@ -253,10 +254,13 @@ def schedule(chosen, tests, jobs, timeout, keep):
             while len(running) < jobs and (waiting_tests or waiting_rows):
                 if waiting_tests:
                     test = waiting_tests.pop(0)
+                    started.add(test)
                     running[pool.submit(run_baseline, test, timeout, keep)] = ("baseline", test)
                 else:
-                    row = max(waiting_rows, key=lambda row: seconds.get(row["test"], math.inf))
+                    row = max(waiting_rows,
+                              key=lambda row: (row["test"] not in started, seconds.get(row["test"], math.inf)))
                     waiting_rows.remove(row)
+                    started.add(row["test"])
                     running[pool.submit(run_row, row, timeout, keep)] = ("mutant", row)
             done, _ = wait(running, return_when=FIRST_COMPLETED)
             for future in done:
@@ -270,6 +274,7 @@ def schedule(chosen, tests, jobs, timeout, keep):
                 else:
                     status, row_seconds = future.result()
                     statuses[item["id"]] = status
+                    seconds[item["test"]] = max(seconds.get(item["test"], 0.0), row_seconds)
                     print(f"mutant {item['id']:>3} {item['unit']:<14} {status:<12} ({row_seconds:.0f} s)", flush=True)
     return statuses, failed_tests
 
