@@ -92,7 +92,8 @@ on its own, and they carry the same columns.
      - kal_tree alone needs about 200,000 to 260,000 cells and kal_sort well over 50,000, above the first cell estimate.
      - minor
      - The estimate is 400,000 to 550,000 cells, and place and route runs kal_tree and kal_sort at reduced sizes.
-     - ``make synth-unit`` per unit. The whole-design ``make synth`` has not completed (known issue).
+     - ``make synth-unit`` per unit, and ``make synth`` of the whole design gives 762,570 cells with +0.76 ns of
+       setup slack at the slow corner before placement, above the estimate (known issue).
    * - R16
      - The 2048x64 SRAM's slow-corner clock-to-output of about 9.05 ns leaves about 1 ns of the 10.4 ns period.
      - minor

@@ -22,7 +22,7 @@ COPIED = ("rtl", "dv", "include", "doc")
 # The copies build in two slots of their own, beside the checkout's test run, and share its runtime objects.
 MAX_JOBS = max(1, min(6, (os.cpu_count() or 2) - 2))
 BUILD_SLOTS = 2
-OBJECTS = REPO / "build" / "objects"
+CCACHE_DIR = REPO / "build" / "ccache"
 MAX_WAIVERS = 2
 
 KILLED = "killed"
@@ -119,7 +119,7 @@ def run_test(root, test, timeout):
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     env.pop("PYTEST_ADDOPTS", None)
     env["KAL_COVERAGE"] = "1"
-    env.setdefault("KAL_OBJECT_CACHE", str(OBJECTS))
+    env.setdefault("CCACHE_DIR", str(CCACHE_DIR))
     env["KAL_BUILD_SLOT_DIR"] = str(WORK / "slots")
     env["KAL_BUILD_SLOTS"] = str(BUILD_SLOTS)
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-p", "no:xdist", test]

@@ -3,6 +3,7 @@ import hashlib
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -32,9 +33,10 @@ else:
     SIM_ROOT = REPO / "build" / "sim"
 TIMESCALE = ("1ns", "1ps")
 
-# Every model build compiles Verilator's runtime again, so its objects are shared through one cache per checkout.
-os.environ.setdefault("OBJCACHE", str(TESTS_DIR / "object_cache.sh"))
-os.environ.setdefault("KAL_OBJECT_CACHE", str(REPO / "build" / "objects"))
+# Every model build compiles Verilator's runtime again, so objects are shared through ccache when it is installed.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
 
 # Each build compiles with four jobs, so the builds of every pytest worker hold one of a few slots to bound the
 # compilers, and their memory, on the machine. The mutant copies share a pool of their own.
