@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 40
 multiclock off
 
 [engines]

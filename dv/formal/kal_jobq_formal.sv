@@ -1,9 +1,10 @@
-// Bounded proof harness of kal_jobq with two-entry rings and an abstract AXI4 memory.
+// Whole-job proof harness of kal_jobq with four-entry rings, an abstract AXI4 memory and abstract engines.
 module kal_jobq_formal
   import kal_pkg::*;
   import kal_jobq_pkg::*;
   import kal_regs_pkg::RINGS;
   import kal_regs_pkg::RING_HIGH;
+  import kal_regs_pkg::RING_LOW;
   import kal_regs_pkg::RING_IDX_W;
   import kal_regs_pkg::JOB_CYCLES_W;
 (
@@ -18,18 +19,17 @@ module kal_jobq_formal
     input logic [           1:0] i_bresp,
     input logic                  i_bvalid,
 
-    input logic                             i_enable,
-    input logic                             i_abort,
-    input logic [RINGS-1:0][RING_IDX_W-1:0] i_producer,
-    input logic                             i_wait_expire,
-    input logic [BANKS-1:0]                 i_bank_expire,
-    input logic                             i_lock_grant,
-    input logic                             i_lock_bank,
-    input logic                             i_lock_stale,
+    input logic             i_enable,
+    input logic             i_abort,
+    input logic [RINGS-1:0] i_post,
+    input logic             i_wait_expire,
+    input logic [BANKS-1:0] i_bank_expire,
+    input logic             i_lock_grant,
+    input logic             i_lock_bank,
+    input logic             i_lock_stale,
 
     input logic                                                i_srch_done,
     input job_status_e                                         i_srch_status,
-    input logic        [     ATT_COUNT_W-1:0]                  i_srch_att_count,
     input logic        [     ATT_COUNT_W-1:0]                  i_srch_hit_count,
     input logic        [ATT_STATUS_COUNT-1:0][ATT_COUNT_W-1:0] i_srch_status_count,
     input logic        [    ATT_RECORD_W-1:0]                  i_srch_rec,
@@ -38,10 +38,28 @@ module kal_jobq_formal
     input logic                                                i_drain_end
 );
 
-  localparam int unsigned SIZE_LOG2 = 1;  // two descriptors per ring
-  localparam int unsigned COUNT_BITS = 8;
+  localparam int unsigned SIZE_LOG2 = 2;  // four descriptors, three jobs per ring
+  localparam int unsigned RING_MASK = (1 << SIZE_LOG2) - 1;
+  localparam int unsigned SEQ_W = 3;  // job sequence number of a ring, carried in the tag
+  localparam int unsigned TIMER_W = 8;
+  localparam int unsigned CAND_SMALL = 2;  // candidates of a PDCCH job
+  localparam int unsigned UCI_A_SMALL = 128;  // payload bits of a UCI job
   localparam logic [AXI_ADDR_W-1:0] HIGH_BASE = 40'h80_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] LOW_BASE = 40'hC0_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] RESULT_BASE = 40'h00_4000_0000;
+  localparam int unsigned RESULT_LSB = 7;  // one 128-byte result region per tag
+
+  // Delay bounds of the environment in cycles
+  localparam int unsigned AXI_STALL = 2;
+  localparam int unsigned SRCH_CYCLES = 6;
+  localparam int unsigned ENC_CYCLES = 4;
+  localparam int unsigned DRAIN_CYCLES = 4;
+  localparam int unsigned WAIT_CYCLES = 4;
+
+  // Progress bounds in cycles
+  localparam int unsigned HEAD_BOUND_HIGH = 200;
+  localparam int unsigned HEAD_BOUND_LOW = 200;
+  localparam int unsigned ABORT_BOUND = 200;
 
   // RESET
   logic [1:0] step_r = '0;
@@ -84,6 +102,7 @@ module kal_jobq_formal
   logic                                            abort_done;
   logic        [       RINGS-1:0][ AXI_ADDR_W-1:0] ring_base;
   logic        [       RINGS-1:0][RING_SIZE_W-1:0] ring_size;
+  logic        [       RINGS-1:0][ RING_IDX_W-1:0] producer_r;
   logic        [       RINGS-1:0][ RING_IDX_W-1:0] consumer_r;
   logic        [       RINGS-1:0]                  consumer_step;
   logic                                            busy;
@@ -174,9 +193,10 @@ module kal_jobq_formal
       .i_metric_thr           ('0),
       .i_erase_thr            ('0),
       .i_norm_target          ('0),
+      .i_shadow_margin        ('0),
       .i_ring_base            (ring_base),
       .i_ring_size            (ring_size),
-      .i_ring_producer        (i_producer),
+      .i_ring_producer        (producer_r),
       .i_ring_consumer        (consumer_r),
       .o_consumer_step        (consumer_step),
       .o_busy                 (busy),
@@ -214,7 +234,7 @@ module kal_jobq_formal
       .i_srch_idle            (!srch_busy_r),
       .i_srch_done            (i_srch_done),
       .i_srch_status          (i_srch_status),
-      .i_srch_att_count       (i_srch_att_count),
+      .i_srch_att_count       (srch_job.cand_count),
       .i_srch_hit_count       (i_srch_hit_count),
       .i_srch_status_count    (i_srch_status_count),
       .o_srch_rec_idx         (srch_rec_idx),
@@ -232,18 +252,12 @@ module kal_jobq_formal
       .i_uci_idle             (!enc_busy_r && !drain_r)
   );
 
-  // ABSTRACT AXI4 MEMORY
-  // Responses come with any delay and any error. Data never has address bits 39 and 38 set, so candidate lists,
-  // payloads and results stay below the ring region even when they run past a 4 KB page.
-  logic [COUNT_BITS-1:0] read_beats_r;
-  logic [COUNT_BITS-1:0] aw_bursts_r;
-  logic [COUNT_BITS-1:0] w_bursts_r;
-  logic [COUNT_BITS-1:0] b_bursts_r;
-  logic                  ar_fire;
-  logic                  r_fire;
-  logic                  aw_fire;
-  logic                  w_fire;
-  logic                  b_fire;
+  // HANDSHAKES
+  logic ar_fire;
+  logic r_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
 
   assign ar_fire = arvalid && i_arready;
   assign r_fire  = i_rvalid && rready;
@@ -251,47 +265,147 @@ module kal_jobq_formal
   assign w_fire  = wvalid && i_wready;
   assign b_fire  = i_bvalid && bready;
 
+  // RINGS AND REGISTER FILE
+  // Software posts one descriptor at a time and never fills the last free entry.
+  logic [RINGS-1:0][SEQ_W-1:0] fetched_r;
+  logic [RINGS-1:0][SEQ_W-1:0] stepped_r;
+  logic [RINGS-1:0][SEQ_W-1:0] held;
+  logic [RINGS-1:0][SEQ_W-1:0] pending;
+  logic [RINGS-1:0]            ring_full;
+  logic                        aborting_r;
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      held[ring]      = fetched_r[ring] - stepped_r[ring];
+      pending[ring]   = SEQ_W'((producer_r[ring] - consumer_r[ring]) & RING_MASK);
+      ring_full[ring] = pending[ring] == SEQ_W'(RING_MASK);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_beats_r <= '0;
-      aw_bursts_r  <= '0;
-      w_bursts_r   <= '0;
-      b_bursts_r   <= '0;
+      producer_r <= '0;
+      consumer_r <= '0;
+      aborting_r <= 1'b0;
     end else begin
-      read_beats_r <= read_beats_r + (ar_fire ? COUNT_BITS'(arlen) + 1'b1 : '0) - COUNT_BITS'(r_fire);
-      aw_bursts_r  <= aw_bursts_r + COUNT_BITS'(aw_fire);
-      w_bursts_r   <= w_bursts_r + COUNT_BITS'(w_fire && wlast);
-      b_bursts_r   <= b_bursts_r + COUNT_BITS'(b_fire);
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (i_post[ring] && !ring_full[ring]) producer_r[ring] <= (producer_r[ring] + 1'b1) & RING_MASK;
+        if (consumer_step[ring]) consumer_r[ring] <= (consumer_r[ring] + 1'b1) & RING_MASK;
+      end
+      if (abort_done) aborting_r <= 1'b0;
+      else if (i_abort) aborting_r <= 1'b1;
     end
   end
 
   always_comb begin
-    assume (!i_rvalid || read_beats_r != '0);
-    assume (!i_bvalid || (w_bursts_r != b_bursts_r && aw_bursts_r != b_bursts_r));
-    assume (i_rdata[AXI_ADDR_W-1-:2] == '0);
+    assume (!i_abort || !aborting_r);
   end
 
-  // REGISTER FILE, LOCK PORT, KAL_SRCH AND KAL_ENC
-  logic aborting_r;
-  logic lock_req_r;
+  // ABSTRACT AXI4 MEMORY
+  // Every handshake waits at most AXI_STALL cycles. Descriptors carry the tag {ring, sequence number} and a result
+  // address derived from it, short candidate lists and short UCI payloads. Other data is free.
+  logic [         4:0] read_owed_r;  // beats of accepted bursts not yet returned
+  logic [         1:0] aw_owed_r;  // write bursts accepted and not yet answered
+  logic [         1:0] w_owed_r;  // last write beats sent and not yet answered
+  logic                desc_read_r;
+  logic                desc_ring_r;
+  logic [   SEQ_W-1:0] desc_seq_r;
+  logic [         3:0] desc_beat_r;
+  logic [TIMER_W-1:0] ar_wait_r;
+  logic [TIMER_W-1:0] r_wait_r;
+  logic [TIMER_W-1:0] aw_wait_r;
+  logic [TIMER_W-1:0] w_wait_r;
+  logic [TIMER_W-1:0] b_wait_r;
+  logic               b_owed;
+  logic [RINGS-1:0]   desc_read;
+
+  function automatic logic [AXI_ADDR_W-1:0] result_addr(input logic ring, input logic [SEQ_W-1:0] seq);
+    return RESULT_BASE + (AXI_ADDR_W'({ring, seq}) << RESULT_LSB);
+  endfunction
+
+  function automatic logic [31:0] job_tag(input logic ring, input logic [SEQ_W-1:0] seq);
+    return 32'({ring, seq});
+  endfunction
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      desc_read[ring] = ar_fire && araddr[AXI_ADDR_W-1] && araddr[AXI_ADDR_W-2] == 1'(ring);
+    end
+  end
+
+  assign b_owed = aw_owed_r != '0 && w_owed_r != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      consumer_r   <= '0;
-      aborting_r   <= 1'b0;
-      lock_req_r   <= 1'b0;
+      read_owed_r <= '0;
+      aw_owed_r   <= '0;
+      w_owed_r    <= '0;
+      desc_read_r <= 1'b0;
+      desc_ring_r <= 1'b0;
+      desc_seq_r  <= '0;
+      desc_beat_r <= '0;
+      ar_wait_r   <= '0;
+      r_wait_r    <= '0;
+      aw_wait_r   <= '0;
+      w_wait_r    <= '0;
+      b_wait_r    <= '0;
+    end else begin
+      read_owed_r <= read_owed_r + (ar_fire ? 5'(arlen) + 5'd1 : 5'd0) - 5'(r_fire);
+      aw_owed_r   <= aw_owed_r + 2'(aw_fire) - 2'(b_fire);
+      w_owed_r    <= w_owed_r + 2'(w_fire && wlast) - 2'(b_fire);
+      if (ar_fire) begin
+        desc_read_r <= araddr[AXI_ADDR_W-1];
+        desc_ring_r <= araddr[AXI_ADDR_W-2];
+        desc_seq_r  <= fetched_r[araddr[AXI_ADDR_W-2]];
+        desc_beat_r <= '0;
+      end else if (r_fire) begin
+        desc_beat_r <= desc_beat_r + 1'b1;
+      end
+      ar_wait_r <= (arvalid && !i_arready) ? ar_wait_r + 1'b1 : '0;
+      r_wait_r  <= (read_owed_r != '0 && !i_rvalid) ? r_wait_r + 1'b1 : '0;
+      aw_wait_r <= (awvalid && !i_awready) ? aw_wait_r + 1'b1 : '0;
+      w_wait_r  <= (wvalid && !i_wready) ? w_wait_r + 1'b1 : '0;
+      b_wait_r  <= (b_owed && !i_bvalid) ? b_wait_r + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    assume (!i_rvalid || read_owed_r != '0);
+    assume (!i_bvalid || b_owed);
+    assume (i_rdata[AXI_ADDR_W-1-:3] == '0);
+    assume (!arvalid || i_arready || ar_wait_r < TIMER_W'(AXI_STALL));
+    assume (read_owed_r == '0 || i_rvalid || r_wait_r < TIMER_W'(AXI_STALL));
+    assume (!awvalid || i_awready || aw_wait_r < TIMER_W'(AXI_STALL));
+    assume (!wvalid || i_wready || w_wait_r < TIMER_W'(AXI_STALL));
+    assume (!b_owed || i_bvalid || b_wait_r < TIMER_W'(AXI_STALL));
+    if (desc_read_r && desc_beat_r == 4'd0) begin
+      assume (i_rdata[31:0] == job_tag(desc_ring_r, desc_seq_r));
+      assume (i_rdata[63:56] <= 8'(CAND_SMALL));
+    end
+    if (desc_read_r && desc_beat_r == 4'd1) assume (i_rdata[AXI_ADDR_W-1:0] == result_addr(desc_ring_r, desc_seq_r));
+    if (desc_read_r && desc_beat_r == 4'd3 && desc_ring_r == 1'(RING_LOW)) assume (i_rdata[15:0] <= 16'(UCI_A_SMALL));
+  end
+
+  // LOCK PORT, KAL_SRCH AND KAL_ENC
+  // kal_srch ends a job within SRCH_CYCLES, kal_enc buffers a packet within ENC_CYCLES and the packet leaves the
+  // port within DRAIN_CYCLES. A waiting job sees its bank, a later slot or the wait limit within WAIT_CYCLES.
+  logic [TIMER_W-1:0] srch_time_r;
+  logic [TIMER_W-1:0] enc_time_r;
+  logic [TIMER_W-1:0] drain_time_r;
+  logic [TIMER_W-1:0] wait_time_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       lock_valid_r <= 1'b0;
       lock_stale_r <= 1'b0;
       srch_busy_r  <= 1'b0;
       enc_busy_r   <= 1'b0;
       drain_r      <= 1'b0;
+      srch_time_r  <= '0;
+      enc_time_r   <= '0;
+      drain_time_r <= '0;
+      wait_time_r  <= '0;
     end else begin
-      for (int ring = 0; ring < RINGS; ring++) begin
-        if (consumer_step[ring]) consumer_r[ring] <= RING_IDX_W'((consumer_r[ring] + 1'b1) % (1 << SIZE_LOG2));
-      end
-      if (abort_done) aborting_r <= 1'b0;
-      else if (i_abort) aborting_r <= 1'b1;
-      lock_req_r   <= lock_req;
       lock_valid_r <= lock_req && (lock_valid_r || i_lock_grant);
       lock_stale_r <= lock_req && !lock_valid_r && !i_lock_grant && i_lock_stale;
       if (srch_start) srch_busy_r <= 1'b1;
@@ -300,111 +414,373 @@ module kal_jobq_formal
       else if (i_uci_done || uci_abort) enc_busy_r <= 1'b0;
       if (i_uci_done) drain_r <= 1'b1;
       else if (i_drain_end) drain_r <= 1'b0;
+      srch_time_r  <= srch_busy_r && !i_srch_done ? srch_time_r + 1'b1 : '0;
+      enc_time_r   <= enc_busy_r && !i_uci_done && !uci_abort ? enc_time_r + 1'b1 : '0;
+      drain_time_r <= drain_r && !i_drain_end ? drain_time_r + 1'b1 : '0;
+      wait_time_r  <= waiting ? wait_time_r + 1'b1 : '0;
     end
   end
 
   always_comb begin
-    assume (!i_abort || !aborting_r);
-    assume ((i_producer[0] >> SIZE_LOG2) == '0 && (i_producer[1] >> SIZE_LOG2) == '0);
     assume (!i_srch_done || (srch_busy_r && !srch_start));
-    assume (i_srch_att_count <= ATT_COUNT_W'(CAND_MAX) && i_srch_hit_count <= i_srch_att_count);
+    assume (i_srch_hit_count <= srch_job.cand_count && i_srch_hit_count == i_srch_status_count[ATT_HIT]);
+    assume (i_srch_status inside {JOB_OK, JOB_ABORTED});
     assume (!i_uci_done || (enc_busy_r && !uci_abort));
+    assume (!i_drain_end || drain_r);
+    assume (!srch_busy_r || i_srch_done || srch_time_r < TIMER_W'(SRCH_CYCLES));
+    assume (!enc_busy_r || i_uci_done || uci_abort || enc_time_r < TIMER_W'(ENC_CYCLES));
+    assume (!drain_r || i_drain_end || drain_time_r < TIMER_W'(DRAIN_CYCLES));
+    assume (!waiting || i_lock_grant || i_wait_expire || i_lock_stale || wait_time_r < TIMER_W'(WAIT_CYCLES));
   end
 
   // JOB BOOKKEEPING
-  logic [RINGS-1:0][COUNT_BITS-1:0] fetched_r;
-  logic [RINGS-1:0][COUNT_BITS-1:0] stepped_r;
-  logic [RINGS-1:0][COUNT_BITS-1:0] reported_r;
-  logic [RINGS-1:0]                 desc_read;
   logic [RINGS-1:0][AXI_ADDR_W-1:0] expected_addr;
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      desc_read[ring] = ar_fire && araddr[AXI_ADDR_W-1] && araddr[AXI_ADDR_W-2] == 1'(ring);
-      expected_addr[ring] = ring_base[ring] + AXI_ADDR_W'(((consumer_r[ring] + RING_IDX_W'(fetched_r[ring] -
-                                                                                       stepped_r[ring])) %
-                                                           (1 << SIZE_LOG2)) << DESC_LSB);
+      expected_addr[ring] = ring_base[ring] + (AXI_ADDR_W'((consumer_r[ring] + held[ring]) & RING_MASK) << DESC_LSB);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetched_r  <= '0;
-      stepped_r  <= '0;
-      reported_r <= '0;
+      fetched_r <= '0;
+      stepped_r <= '0;
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
-        fetched_r[ring] <= fetched_r[ring] + COUNT_BITS'(desc_read[ring]);
-        stepped_r[ring] <= stepped_r[ring] + COUNT_BITS'(consumer_step[ring]);
-        reported_r[ring] <= reported_r[ring] + COUNT_BITS'(job_retire && job_ring == 1'(ring)) +
-            COUNT_BITS'(fetch_error && fetch_error_ring == 1'(ring));
+        fetched_r[ring] <= fetched_r[ring] + SEQ_W'(desc_read[ring]);
+        stepped_r[ring] <= stepped_r[ring] + SEQ_W'(consumer_step[ring]);
       end
     end
   end
 
-  // AXI HANDSHAKE HISTORY
-  logic                  ar_stall_r;
-  logic [AXI_ADDR_W-1:0] ar_addr_r;
-  logic [ AXI_LEN_W-1:0] ar_len_r;
-  logic                  aw_stall_r;
-  logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic [ AXI_LEN_W-1:0] aw_len_r;
-  logic                  w_stall_r;
-  logic [AXI_DATA_W-1:0] w_data_r;
-  logic                  w_last_r;
+  // RESULT RECORDS
+  // The writes between two retire events form one record, whose header names the job.
+  logic [          4:0] rec_w_beats_r;
+  logic [          4:0] rec_aw_beats_r;
+  logic [AXI_ADDR_W-1:0] rec_addr_r;
+  logic [AXI_DATA_W-1:0] rec_header_r;
+  logic [AXI_DATA_W-1:0] header;
+  logic [          4:0] rec_beats;
+  logic [         31:0] head_tag;
+
+  assign header = (rec_w_beats_r == '0) ? wdata : rec_header_r;
+  assign rec_beats = 5'(HEADER_BEATS) + 5'(RECORD_BEATS) * 5'(header[55:48]) + 5'(HIT_BEATS) * 5'(header[63:56]);
+  assign head_tag = job_tag(job_ring, stepped_r[job_ring]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_retire || fetch_error) begin
+      rec_w_beats_r  <= '0;
+      rec_aw_beats_r <= '0;
+      rec_addr_r     <= '0;
+      rec_header_r   <= '0;
+    end else begin
+      if (w_fire) rec_w_beats_r <= rec_w_beats_r + 1'b1;
+      if (w_fire && rec_w_beats_r == '0) rec_header_r <= wdata;
+      if (aw_fire) rec_aw_beats_r <= rec_aw_beats_r + 5'(awlen) + 5'd1;
+      if (aw_fire && rec_aw_beats_r == '0) rec_addr_r <= awaddr;
+    end
+  end
+
+  // ABORT OF A WAITING JOB
+  logic             abort_wait_r;
+  logic [SEQ_W-1:0] abort_seq_r;
+  logic [TIMER_W-1:0] abort_time_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_stall_r <= 1'b0;
-      aw_stall_r <= 1'b0;
-      w_stall_r  <= 1'b0;
+      abort_wait_r <= 1'b0;
+      abort_seq_r  <= '0;
+      abort_time_r <= '0;
     end else begin
-      ar_stall_r <= arvalid && !i_arready;
-      aw_stall_r <= awvalid && !i_awready;
-      w_stall_r  <= wvalid && !i_wready;
+      if (i_abort && waiting) begin
+        abort_wait_r <= 1'b1;
+        abort_seq_r  <= fetched_r[RING_HIGH] - 1'b1;
+      end else if (job_retire && job_ring == 1'(RING_HIGH) && stepped_r[RING_HIGH] == abort_seq_r) begin
+        abort_wait_r <= 1'b0;
+      end
+      abort_time_r <= abort_wait_r ? abort_time_r + 1'b1 : '0;
     end
-    ar_addr_r <= araddr;
-    ar_len_r  <= arlen;
-    aw_addr_r <= awaddr;
-    aw_len_r  <= awlen;
-    w_data_r  <= wdata;
-    w_last_r  <= wlast;
+  end
+
+  // PROGRESS
+  // A ring's head job is timed from the cycle it became the head. The low ring restarts its time at every high-ring
+  // fetch, because a final high-ring job takes the result writer first.
+  logic [RINGS-1:0][TIMER_W-1:0] head_time_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_time_r <= '0;
+    end else begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        head_time_r[ring] <= (held[ring] == '0 || consumer_step[ring]) ? '0 : head_time_r[ring] + 1'b1;
+      end
+      if (desc_read[RING_HIGH]) head_time_r[RING_LOW] <= '0;
+    end
   end
 
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
       for (int ring = 0; ring < RINGS; ring++) begin
-        // Every consumer step reports exactly one result or one fetch error of its ring
-        assert (stepped_r[ring] == reported_r[ring]);
+        // One result or one logged fetch error per consumer step
         assert (consumer_step[ring] == ((job_retire && job_ring == 1'(ring)) ||
                                         (fetch_error && fetch_error_ring == 1'(ring))));
-        // No step without a fetch, and at most the slot and the writer hold jobs
-        assert (fetched_r[ring] - stepped_r[ring] <= COUNT_BITS'(2));
-        // Descriptors are fetched in ring order, each once
-        assert (!desc_read[ring] || (araddr == expected_addr[ring] && arlen == AXI_LEN_W'(DESC_BEATS - 1)));
+        // Descriptors are fetched in ring order up to PRODUCER, each once
+        assert (held[ring] <= pending[ring] && held[ring] <= SEQ_W'(2));
+        assert (!desc_read[ring] || (held[ring] < pending[ring] && araddr == expected_addr[ring] &&
+                                     arlen == AXI_LEN_W'(DESC_BEATS - 1)));
       end
       assert (!(job_retire && fetch_error));
-      assert (!(srch_busy_r && enc_busy_r));
-      assert (!awvalid || !awaddr[AXI_ADDR_W-1]);
-      assert (!arvalid || arlen < AXI_LEN_W'(BURST_MAX));
-      assert (!awvalid || awlen < AXI_LEN_W'(BURST_MAX));
-      assert (!arvalid || 13'(araddr[PAGE_LSB-1:0]) + ((13'(arlen) + 13'd1) << BEAT_LSB) <= 13'(1 << PAGE_LSB));
-      assert (!awvalid || 13'(awaddr[PAGE_LSB-1:0]) + ((13'(awlen) + 13'd1) << BEAT_LSB) <= 13'(1 << PAGE_LSB));
-      assert (!ar_stall_r || (arvalid && araddr == ar_addr_r && arlen == ar_len_r));
-      assert (!aw_stall_r || (awvalid && awaddr == aw_addr_r && awlen == aw_len_r));
-      assert (!w_stall_r || (wvalid && wdata == w_data_r && wlast == w_last_r));
+
+      // A retired job is its ring's head, and its record is written once and whole
+      assert (!job_retire || (header[SEQ_W:0] == head_tag[SEQ_W:0] && header[34:32] == job_status &&
+                              rec_w_beats_r == rec_beats && rec_aw_beats_r == rec_beats &&
+                              rec_addr_r == result_addr(job_ring, stepped_r[job_ring]) && !b_owed));
+      assert (!fetch_error || (rec_w_beats_r == '0 && rec_aw_beats_r == '0 && !w_fire &&
+                               fetch_error_index == consumer_r[fetch_error_ring]));
+      assert (!aw_fire || awaddr == rec_addr_r + AXI_ADDR_W'(rec_aw_beats_r << BEAT_LSB) || rec_aw_beats_r == '0);
+
+      // A waiting job ended by an abort retires ABORTED before the abort completes
+      assert (!abort_wait_r || !waiting);
+      assert (!abort_wait_r || !abort_done);
+      assert (!(abort_wait_r && job_retire && job_ring == 1'(RING_HIGH) && stepped_r[RING_HIGH] == abort_seq_r) ||
+              job_status == JOB_ABORTED);
+
+`ifdef KAL_JOBQ_PROGRESS
+      // Progress
+      assert (abort_time_r < TIMER_W'(ABORT_BOUND));
+      assert (head_time_r[RING_HIGH] < TIMER_W'(HEAD_BOUND_HIGH));
+      assert (head_time_r[RING_LOW] < TIMER_W'(HEAD_BOUND_LOW));
+`endif
     end else begin
       assert (!arvalid && !rready && !awvalid && !wvalid && !bready);
     end
   end
 
+  // INDUCTIVE INVARIANTS
+  // Internal state of kal_jobq tied to the bookkeeping above, so that k-induction closes.
+  localparam int unsigned HELD_W = 2;
+  localparam logic [3:0] E_IDLE = 4'd0;
+  localparam logic [3:0] E_DESC = 4'd1;
+  localparam logic [3:0] E_CHECK = 4'd2;
+  localparam logic [3:0] E_CAND = 4'd3;
+  localparam logic [3:0] E_MATCH = 4'd4;
+  localparam logic [3:0] E_DECIDE = 4'd5;
+  localparam logic [3:0] E_SRCH = 4'd6;
+  localparam logic [3:0] E_PAY = 4'd7;
+  localparam logic [3:0] E_ENC = 4'd8;
+  localparam logic [2:0] S_EMPTY = 3'd0;
+  localparam logic [2:0] S_ENGINE = 3'd1;
+  localparam logic [2:0] S_WAIT = 3'd2;
+  localparam logic [2:0] S_LOCKED = 3'd3;
+  localparam logic [2:0] S_FINAL = 3'd4;
+
+  logic          [            3:0]                 engine;
+  logic                                            engine_ring;
+  logic          [            2:0]                 high_slot;
+  logic          [            2:0]                 low_slot;
+  result_entry_t                                   high_entry;
+  result_entry_t                                   low_entry;
+  result_entry_t                                   wr_entry;
+  logic                                            wr_busy;
+  logic          [       RINGS-1:0][   HELD_W-1:0] dut_held;
+  logic          [ READ_BEATS_W-1:0]               rd_ar_left;
+  logic          [ READ_BEATS_W-1:0]               rd_r_left;
+  logic          [ READ_BEATS_W-1:0]               rd_index;
+  logic          [  BEAT_ADDR_W-1:0]               rd_ar_addr;
+  logic          [   DESC_BEATS-1:0][AXI_DATA_W-1:0] desc_words;
+  logic          [RESULT_BEATS_W-1:0]              wr_total;
+  logic          [RESULT_BEATS_W-1:0]              wr_aw_left;
+  logic          [RESULT_BEATS_W-1:0]              wr_issue_left;
+  logic          [RESULT_BEATS_W-1:0]              wr_issue_beat;
+  logic          [RESULT_BEATS_W-1:0]              wr_b_left;
+  logic          [                2:0]             wr_fifo_count;
+  logic                                            wr_stage_valid;
+  logic          [  BEAT_ADDR_W-1:0]               wr_base;
+  logic          [        SEQ_W-1:0]               slot_seq;
+  logic                                            desc_in_flight;
+  logic          [  BEAT_ADDR_W-1:0]               rd_start_addr;
+  logic                                            high_past_check;
+  logic                                            low_past_check;
+
+  assign engine = u_dut.engine_r;
+  assign engine_ring = u_dut.engine_ring_r;
+  assign high_slot = u_dut.high_r;
+  assign low_slot = u_dut.low_r;
+  assign high_entry = u_dut.high_entry_r;
+  assign low_entry = u_dut.low_entry_r;
+  assign wr_entry = u_dut.u_wr.entry_r;
+  assign wr_busy = u_dut.u_wr.busy_r;
+  assign dut_held = u_dut.held_r;
+  assign rd_ar_left = u_dut.u_rd.ar_left_r;
+  assign rd_r_left = u_dut.u_rd.r_left_r;
+  assign rd_index = u_dut.u_rd.r_index_r;
+  assign rd_ar_addr = u_dut.u_rd.ar_addr_r;
+  assign desc_words = u_dut.desc_words;
+  assign wr_aw_left = u_dut.u_wr.aw_left_r;
+  assign wr_issue_left = u_dut.u_wr.issue_left_r;
+  assign wr_issue_beat = u_dut.u_wr.issue_beat_r;
+  assign wr_b_left = u_dut.u_wr.b_left_r;
+  assign wr_fifo_count = u_dut.u_wr.fifo_count_r;
+  assign wr_stage_valid = u_dut.u_wr.stage_valid_r;
+  assign wr_total = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts) +
+      RESULT_BEATS_W'(HIT_BEATS) * RESULT_BEATS_W'(wr_entry.hits);
+  assign wr_base = result_addr(wr_entry.ring, stepped_r[wr_entry.ring])[AXI_ADDR_W-1:BEAT_LSB];
+  assign rd_start_addr = rd_ar_addr - BEAT_ADDR_W'(rd_r_left + rd_index - rd_ar_left);
+  assign desc_in_flight = engine == E_DESC && rd_ar_left != '0;
+  assign slot_seq = fetched_r[engine_ring] - 1'b1;
+  assign high_past_check = high_slot != S_EMPTY && high_entry.kind == ENTRY_RESULT &&
+      !(engine_ring == 1'(RING_HIGH) && engine inside {E_DESC, E_CHECK});
+  assign low_past_check = low_slot != S_EMPTY && low_entry.kind == ENTRY_RESULT &&
+      !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK});
+
+  function automatic logic desc_beat_ok(input int unsigned beat, input logic [AXI_DATA_W-1:0] word, input logic ring,
+                                        input logic [SEQ_W-1:0] seq);
+    logic ok;
+    ok = word[AXI_ADDR_W-1-:3] == '0;
+    if (beat == 0) ok = ok && word[31:0] == job_tag(ring, seq) && word[63:56] <= 8'(CAND_SMALL);
+    if (beat == 1) ok = ok && word[AXI_ADDR_W-1:0] == result_addr(ring, seq);
+    if (beat == 3 && ring == 1'(RING_LOW)) ok = ok && word[15:0] <= 16'(UCI_A_SMALL);
+    return ok;
+  endfunction
+
+  function automatic logic header_ok(input logic [AXI_DATA_W-1:0] word, input result_entry_t entry);
+    return word[SEQ_W:0] == entry.tag[SEQ_W:0] && word[34:32] == entry.status && word[55:48] == 8'(entry.attempts) &&
+        word[63:56] == 8'(entry.hits);
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      // Engine and slots
+      assert (engine <= E_ENC && high_slot <= S_FINAL && low_slot inside {S_EMPTY, S_ENGINE, S_FINAL});
+      assert (engine != E_IDLE || (high_slot != S_ENGINE && low_slot != S_ENGINE));
+      assert (high_slot != S_ENGINE || engine_ring == 1'(RING_HIGH));
+      assert (low_slot != S_ENGINE || engine_ring == 1'(RING_LOW));
+      assert (engine == E_IDLE || (engine_ring == 1'(RING_HIGH) ? high_slot : low_slot) == S_ENGINE);
+      assert (engine == E_IDLE || engine_ring == 1'(RING_HIGH) || engine inside {E_DESC, E_CHECK, E_PAY, E_ENC});
+      assert (engine == E_IDLE || engine_ring == 1'(RING_LOW) || engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH,
+                                                                                   E_DECIDE, E_SRCH});
+      assert (srch_busy_r == (engine == E_SRCH) && enc_busy_r == (engine == E_ENC) && !(drain_r && enc_busy_r));
+      assert ((engine != E_SRCH && high_slot != S_LOCKED) || lock_valid_r);
+      assert (!(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK, E_PAY}) || !drain_r);
+      assert (aborting_r == u_dut.aborting_r && (!u_dut.high_abort_r || aborting_r) &&
+              (!u_dut.low_abort_r || aborting_r));
+
+      // Read engine
+      assert (rd_ar_left <= rd_r_left && 6'(read_owed_r) == rd_r_left - rd_ar_left);
+      assert ((rd_r_left != '0) == (engine inside {E_DESC, E_CAND, E_PAY}));
+      assert (engine != E_DESC || (rd_r_left + rd_index == 6'(DESC_BEATS) &&
+                                   (rd_ar_left == '0 || (rd_ar_left == 6'(DESC_BEATS) && rd_index == '0))));
+      assert (!desc_in_flight || {rd_ar_addr, BEAT_LSB'(0)} == expected_addr[engine_ring]);
+      assert (engine != E_DESC || desc_in_flight || (desc_read_r && desc_ring_r == engine_ring &&
+                                                     4'(rd_index) == desc_beat_r && desc_seq_r == slot_seq));
+      assert (engine != E_CAND || (rd_r_left + rd_index == 6'(high_entry.attempts) && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
+      assert (engine != E_PAY || (rd_r_left + rd_index == 6'(u_dut.low_pay_words_r) &&
+                                  u_dut.low_pay_words_r <= 5'd2 && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
+      assert (!(engine inside {E_CAND, E_PAY}) || rd_ar_left == rd_r_left + rd_index || !desc_read_r);
+      assert (read_owed_r <= 5'd8 && rd_r_left <= 6'(DESC_BEATS) && rd_index <= 6'(DESC_BEATS));
+      assert (!desc_read_r || (engine == E_DESC && !desc_in_flight) || (desc_beat_r == 4'd8 && read_owed_r == '0));
+
+      // Descriptor words
+      for (int beat = 0; beat < DESC_BEATS; beat++) begin
+        assert (!(engine == E_DESC && 6'(beat) < rd_index) || desc_beat_ok(beat, desc_words[beat], engine_ring,
+                                                                           slot_seq));
+        assert (engine != E_CHECK || desc_beat_ok(beat, desc_words[beat], engine_ring, slot_seq));
+      end
+
+      // Jobs held per ring
+      for (int ring = 0; ring < RINGS; ring++) begin
+        assert (producer_r[ring] <= RING_IDX_W'(RING_MASK) && consumer_r[ring] <= RING_IDX_W'(RING_MASK));
+        assert (SEQ_W'(dut_held[ring]) == held[ring] + SEQ_W'(desc_in_flight && engine_ring == 1'(ring)));
+        assert (SEQ_W'(dut_held[ring]) <= pending[ring]);
+        assert (dut_held[ring] == HELD_W'(ring == RING_HIGH ? high_slot != S_EMPTY : low_slot != S_EMPTY) +
+                HELD_W'(wr_busy && wr_entry.ring == 1'(ring)));
+      end
+      assert (high_slot == S_EMPTY || (high_entry.ring == 1'(RING_HIGH) &&
+                                      high_entry.index == ((consumer_r[RING_HIGH] + RING_IDX_W'(dut_held[RING_HIGH]) -
+                                                            1'b1) & RING_MASK)));
+      assert (low_slot == S_EMPTY || (low_entry.ring == 1'(RING_LOW) &&
+                                     low_entry.index == ((consumer_r[RING_LOW] + RING_IDX_W'(dut_held[RING_LOW]) -
+                                                          1'b1) & RING_MASK)));
+      assert (high_entry.kind == ENTRY_RESULT || high_slot == S_FINAL || high_slot == S_EMPTY);
+      assert (low_entry.kind == ENTRY_RESULT || low_slot == S_FINAL || low_slot == S_EMPTY);
+      assert (!high_past_check || (high_entry.tag == job_tag(RING_HIGH, fetched_r[RING_HIGH] - 1'b1) &&
+                                   {high_entry.result_addr, BEAT_LSB'(0)} == result_addr(RING_HIGH,
+                                                                                          fetched_r[RING_HIGH] - 1'b1) &&
+                                   high_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) &&
+                                   high_entry.hits <= high_entry.attempts));
+      assert (!low_past_check || (low_entry.tag == job_tag(RING_LOW, fetched_r[RING_LOW] - 1'b1) &&
+                                  {low_entry.result_addr, BEAT_LSB'(0)} == result_addr(RING_LOW,
+                                                                                        fetched_r[RING_LOW] - 1'b1) &&
+                                  low_entry.attempts == '0 && low_entry.hits == '0));
+      assert (low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
+              (low_entry.attempts == '0 && low_entry.hits == '0));
+      assert (high_slot == S_EMPTY || !(engine_ring == 1'(RING_HIGH) && engine inside {E_DESC, E_CHECK}) ||
+              (high_entry.hits == '0 && high_entry.kind == ENTRY_RESULT));
+      assert (low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
+              low_entry.kind == ENTRY_RESULT);
+      assert (u_dut.high_job_r.cand_count <= 7'(CAND_SMALL));
+      assert (!(high_slot inside {S_WAIT, S_LOCKED} || (engine_ring == 1'(RING_HIGH) &&
+                                                       engine inside {E_CAND, E_MATCH, E_DECIDE, E_SRCH})) ||
+              high_entry.attempts == ATT_COUNT_W'(u_dut.high_job_r.cand_count));
+
+      // Result writer
+      assert (!wr_busy || (wr_entry.index == consumer_r[wr_entry.ring]));
+      assert (u_dut.u_wr.fifo_wr_ptr_r == u_dut.u_wr.fifo_rd_ptr_r + 2'(wr_fifo_count));
+      if (!wr_busy || wr_entry.kind != ENTRY_RESULT) begin
+        assert (wr_aw_left == '0 && wr_issue_left == '0 && wr_b_left == '0 && wr_fifo_count == '0 && !wr_stage_valid);
+        assert (aw_owed_r == '0 && w_owed_r == '0 && rec_w_beats_r == '0 && rec_aw_beats_r == '0);
+      end else begin
+        assert (wr_entry.tag == job_tag(wr_entry.ring, stepped_r[wr_entry.ring]) &&
+                wr_entry.result_addr == wr_base && wr_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) &&
+                wr_entry.hits <= wr_entry.attempts);
+        assert (u_dut.u_wr.record_end_r == RESULT_BEATS_W'(HEADER_BEATS) +
+                RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts));
+        assert ((wr_aw_left == '0 || wr_aw_left == wr_total) && 9'(rec_aw_beats_r) == wr_total - wr_aw_left);
+        assert ((wr_b_left == '0 || wr_b_left == wr_total) && wr_issue_left <= wr_b_left);
+        assert (wr_issue_left + wr_issue_beat == wr_total && wr_issue_left <= wr_total);
+        assert (9'(rec_w_beats_r) + 9'(wr_fifo_count) + 9'(wr_stage_valid) == wr_issue_beat);
+        assert (4'(wr_fifo_count) + 4'(wr_stage_valid) <= 4'd3);
+        assert (u_dut.u_wr.burst_left_r == (wr_issue_beat == '0 ? '0 : BURST_W'(wr_issue_left)));
+        assert (u_dut.u_wr.w_addr_r == wr_base + BEAT_ADDR_W'(wr_issue_beat));
+        assert (u_dut.u_wr.aw_addr_r == wr_base + BEAT_ADDR_W'(wr_total - wr_aw_left));
+        assert (u_dut.u_wr.b_addr_r == wr_base + BEAT_ADDR_W'(wr_total - wr_b_left));
+        assert (aw_owed_r == 2'(wr_aw_left == '0 && wr_b_left != '0));
+        assert (w_owed_r == 2'(9'(rec_w_beats_r) == wr_total && wr_b_left != '0));
+        assert (wr_b_left != '0 || (9'(rec_w_beats_r) == wr_total && wr_aw_left == '0));
+        assert (!wr_stage_valid || (u_dut.u_wr.stage_last_r == (wr_issue_beat == wr_total) &&
+                                    (wr_issue_beat != 9'd1 || (u_dut.u_wr.stage_region_r == 2'd0 &&
+                                                               u_dut.u_wr.stage_part_r == 2'd0))));
+        for (int slot = 0; slot < 4; slot++) begin
+          assert (!(3'(slot) < wr_fifo_count) ||
+                  (u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r + 2'(slot))][AXI_DATA_W] ==
+                   (9'(rec_w_beats_r) + 9'(slot) + 9'd1 == wr_total) &&
+                   (9'(rec_w_beats_r) + 9'(slot) != '0 ||
+                    header_ok(u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r + 2'(slot))][AXI_DATA_W-1:0],
+                              wr_entry))));
+        end
+        assert (rec_w_beats_r == '0 || header_ok(rec_header_r, wr_entry));
+        assert (rec_aw_beats_r == '0 || rec_addr_r == {wr_base, BEAT_LSB'(0)});
+      end
+
+      // Abort of a waiting job
+      if (abort_wait_r) begin
+        assert (aborting_r && SEQ_W'(abort_seq_r - stepped_r[RING_HIGH]) < held[RING_HIGH]);
+        assert ((high_slot == S_FINAL && abort_seq_r == fetched_r[RING_HIGH] - 1'b1 &&
+                 high_entry.kind == ENTRY_RESULT && high_entry.status == JOB_ABORTED) ||
+                (high_slot == S_EMPTY && wr_busy && wr_entry.ring == 1'(RING_HIGH) &&
+                 abort_seq_r == stepped_r[RING_HIGH] && wr_entry.kind == ENTRY_RESULT &&
+                 wr_entry.status == JOB_ABORTED));
+      end
+    end
+  end
+
   logic unused_outputs;
   assign unused_outputs = ^{awid, awsize, awburst, awlock, awcache, awprot, awqos, wstrb, arid, arsize, arburst,
-                            arlock, arcache, arprot, arqos, busy, running, waiting, job_status, job_deadline,
-                            job_cycles, job_result_error, job_result_error_addr, fetch_error_index, fetch_error_addr,
-                            wait_start, wait_stop, lock_slot, srch_job, srch_bank, srch_bank_cces, srch_cand_entry,
-                            srch_deadline, srch_abort, srch_rec_idx, srch_hit_idx, uci_a, uci_e, uci_log2_n,
-                            uci_pay_word, lock_req_r};
+                            arlock, arcache, arprot, arqos, busy, running, job_deadline, job_cycles,
+                            job_result_error, job_result_error_addr, fetch_error_addr, wait_start, wait_stop,
+                            lock_slot, srch_bank, srch_bank_cces, srch_cand_entry, srch_deadline, srch_abort,
+                            srch_rec_idx, srch_hit_idx, uci_a, uci_e, uci_log2_n, uci_pay_word, i_rresp};
 
 endmodule

@@ -983,4 +983,5 @@ async def jobq_reset(dut):
 
 
 def test_jobq():
-    kal_sim.run("kal_jobq", "kal_jobq", "test_jobq", filelists=["kal_jobq"])
+    kal_sim.run("kal_jobq", "kal_jobq", "test_jobq", filelists=["kal_jobq"],
+                sources=[kal_sim.REPO / "dv" / "formal" / "kal_jobq_props.sv"])
