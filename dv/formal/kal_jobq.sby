@@ -1,17 +1,29 @@
 [tasks]
-bmc
+safety
+progress
+reach
 
 [options]
-bmc: mode bmc
-bmc: depth 40
+safety: mode prove
+safety: depth 3
+progress: mode prove
+progress: depth 3
+reach: mode cover
+reach: depth 30
 multiclock off
 
 [engines]
-smtbmc yices
+safety: smtbmc yices
+progress: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top kal_jobq_formal kal_pkg.sv kal_regs_pkg.sv kal_jobq_pkg.sv kal_regarray.sv kal_axi_rd.sv kal_jobq_wr.sv kal_jobq_desc.sv kal_jobq.sv kal_jobq_formal.sv
+safety: read_slang -D SYNTHESIS --top kal_jobq_formal kal_pkg.sv kal_regs_pkg.sv kal_jobq_pkg.sv kal_regarray.sv kal_axi_rd.sv kal_jobq_wr.sv kal_jobq_desc.sv kal_jobq.sv kal_jobq_formal.sv
+progress: read_slang -D SYNTHESIS -D KAL_JOBQ_PROGRESS --top kal_jobq_formal kal_pkg.sv kal_regs_pkg.sv kal_jobq_pkg.sv kal_regarray.sv kal_axi_rd.sv kal_jobq_wr.sv kal_jobq_desc.sv kal_jobq.sv kal_jobq_formal.sv
+reach: read_slang -D SYNTHESIS -D KAL_JOBQ_REACH --top kal_jobq_formal kal_pkg.sv kal_regs_pkg.sv kal_jobq_pkg.sv kal_regarray.sv kal_axi_rd.sv kal_jobq_wr.sv kal_jobq_desc.sv kal_jobq.sv kal_jobq_formal.sv
 prep -top kal_jobq_formal
+progress: chformal -assert2assume c:* c:progress_* %d
+reach: chformal -assert2assume
 
 [files]
 ../../rtl/kal_pkg.sv

@@ -41,7 +41,7 @@ module kal_jobq_formal
   localparam int unsigned SIZE_LOG2 = 2;  // four descriptors, three jobs per ring
   localparam int unsigned RING_MASK = (1 << SIZE_LOG2) - 1;
   localparam int unsigned SEQ_W = 3;  // job sequence number of a ring, carried in the tag
-  localparam int unsigned TIMER_W = 8;
+  localparam int unsigned TIMER_W = 10;
   localparam int unsigned CAND_SMALL = 2;  // candidates of a PDCCH job
   localparam int unsigned UCI_A_SMALL = 128;  // payload bits of a UCI job
   localparam logic [AXI_ADDR_W-1:0] HIGH_BASE = 40'h80_0000_0000;
@@ -56,10 +56,8 @@ module kal_jobq_formal
   localparam int unsigned DRAIN_CYCLES = 4;
   localparam int unsigned WAIT_CYCLES = 4;
 
-  // Progress bounds in cycles
-  localparam int unsigned HEAD_BOUND_HIGH = 200;
-  localparam int unsigned HEAD_BOUND_LOW = 200;
-  localparam int unsigned ABORT_BOUND = 200;
+  // Cycles from an abort to the result of the waiting job it ends
+  localparam int unsigned ABORT_BOUND = 109;
 
   // RESET
   logic [1:0] step_r = '0;
@@ -304,20 +302,20 @@ module kal_jobq_formal
   // ABSTRACT AXI4 MEMORY
   // Every handshake waits at most AXI_STALL cycles. Descriptors carry the tag {ring, sequence number} and a result
   // address derived from it, short candidate lists and short UCI payloads. Other data is free.
-  logic [         4:0] read_owed_r;  // beats of accepted bursts not yet returned
-  logic [         1:0] aw_owed_r;  // write bursts accepted and not yet answered
-  logic [         1:0] w_owed_r;  // last write beats sent and not yet answered
-  logic                desc_read_r;
-  logic                desc_ring_r;
-  logic [   SEQ_W-1:0] desc_seq_r;
-  logic [         3:0] desc_beat_r;
+  logic [        4:0] read_owed_r;  // beats of accepted bursts not yet returned
+  logic [        1:0] aw_owed_r;  // write bursts accepted and not yet answered
+  logic [        1:0] w_owed_r;  // last write beats sent and not yet answered
+  logic               desc_read_r;
+  logic               desc_ring_r;
+  logic [  SEQ_W-1:0] desc_seq_r;
+  logic [        3:0] desc_beat_r;
   logic [TIMER_W-1:0] ar_wait_r;
   logic [TIMER_W-1:0] r_wait_r;
   logic [TIMER_W-1:0] aw_wait_r;
   logic [TIMER_W-1:0] w_wait_r;
   logic [TIMER_W-1:0] b_wait_r;
   logic               b_owed;
-  logic [RINGS-1:0]   desc_read;
+  logic [  RINGS-1:0] desc_read;
 
   function automatic logic [AXI_ADDR_W-1:0] result_addr(input logic ring, input logic [SEQ_W-1:0] seq);
     return RESULT_BASE + (AXI_ADDR_W'({ring, seq}) << RESULT_LSB);
@@ -456,16 +454,17 @@ module kal_jobq_formal
 
   // RESULT RECORDS
   // The writes between two retire events form one record, whose header names the job.
-  logic [          4:0] rec_w_beats_r;
-  logic [          4:0] rec_aw_beats_r;
-  logic [AXI_ADDR_W-1:0] rec_addr_r;
-  logic [AXI_DATA_W-1:0] rec_header_r;
-  logic [AXI_DATA_W-1:0] header;
-  logic [          4:0] rec_beats;
-  logic [         31:0] head_tag;
+  logic [               4:0] rec_w_beats_r;
+  logic [               4:0] rec_aw_beats_r;
+  logic [    AXI_ADDR_W-1:0] rec_addr_r;
+  logic [    AXI_DATA_W-1:0] rec_header_r;
+  logic [    AXI_DATA_W-1:0] header;
+  logic [RESULT_BEATS_W-1:0] rec_beats;
+  logic [              31:0] head_tag;
 
   assign header = (rec_w_beats_r == '0) ? wdata : rec_header_r;
-  assign rec_beats = 5'(HEADER_BEATS) + 5'(RECORD_BEATS) * 5'(header[55:48]) + 5'(HIT_BEATS) * 5'(header[63:56]);
+  assign rec_beats = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(header[55:48]) +
+      RESULT_BEATS_W'(HIT_BEATS) * RESULT_BEATS_W'(header[63:56]);
   assign head_tag = job_tag(job_ring, stepped_r[job_ring]);
 
   always_ff @(posedge clk) begin
@@ -483,8 +482,8 @@ module kal_jobq_formal
   end
 
   // ABORT OF A WAITING JOB
-  logic             abort_wait_r;
-  logic [SEQ_W-1:0] abort_seq_r;
+  logic               abort_wait_r;
+  logic [  SEQ_W-1:0] abort_seq_r;
   logic [TIMER_W-1:0] abort_time_r;
 
   always_ff @(posedge clk) begin
@@ -515,7 +514,7 @@ module kal_jobq_formal
       for (int ring = 0; ring < RINGS; ring++) begin
         head_time_r[ring] <= (held[ring] == '0 || consumer_step[ring]) ? '0 : head_time_r[ring] + 1'b1;
       end
-      if (desc_read[RING_HIGH]) head_time_r[RING_LOW] <= '0;
+      if (u_dut.fetch_high) head_time_r[RING_LOW] <= '0;
     end
   end
 
@@ -524,35 +523,36 @@ module kal_jobq_formal
     if (rst_n) begin
       for (int ring = 0; ring < RINGS; ring++) begin
         // One result or one logged fetch error per consumer step
-        assert (consumer_step[ring] == ((job_retire && job_ring == 1'(ring)) ||
+        assert (
+            consumer_step[ring] == ((job_retire && job_ring == 1'(ring)) ||
                                         (fetch_error && fetch_error_ring == 1'(ring))));
         // Descriptors are fetched in ring order up to PRODUCER, each once
         assert (held[ring] <= pending[ring] && held[ring] <= SEQ_W'(2));
-        assert (!desc_read[ring] || (held[ring] < pending[ring] && araddr == expected_addr[ring] &&
+        assert (
+            !desc_read[ring] || (held[ring] < pending[ring] && araddr == expected_addr[ring] &&
                                      arlen == AXI_LEN_W'(DESC_BEATS - 1)));
       end
       assert (!(job_retire && fetch_error));
 
       // A retired job is its ring's head, and its record is written once and whole
-      assert (!job_retire || (header[SEQ_W:0] == head_tag[SEQ_W:0] && header[34:32] == job_status &&
-                              rec_w_beats_r == rec_beats && rec_aw_beats_r == rec_beats &&
-                              rec_addr_r == result_addr(job_ring, stepped_r[job_ring]) && !b_owed));
-      assert (!fetch_error || (rec_w_beats_r == '0 && rec_aw_beats_r == '0 && !w_fire &&
+      assert (
+          !job_retire || (header[SEQ_W:0] == head_tag[SEQ_W:0] && header[34:32] == job_status &&
+                              9'(rec_w_beats_r) == rec_beats && 9'(rec_aw_beats_r) == rec_beats &&
+                              rec_addr_r == result_addr(
+          job_ring, stepped_r[job_ring]
+      ) && !b_owed));
+      assert (
+          !fetch_error || (rec_w_beats_r == '0 && rec_aw_beats_r == '0 && !w_fire &&
                                fetch_error_index == consumer_r[fetch_error_ring]));
       assert (!aw_fire || awaddr == rec_addr_r + AXI_ADDR_W'(rec_aw_beats_r << BEAT_LSB) || rec_aw_beats_r == '0);
 
       // A waiting job ended by an abort retires ABORTED before the abort completes
       assert (!abort_wait_r || !waiting);
       assert (!abort_wait_r || !abort_done);
-      assert (!(abort_wait_r && job_retire && job_ring == 1'(RING_HIGH) && stepped_r[RING_HIGH] == abort_seq_r) ||
+      assert (
+          !(abort_wait_r && job_retire && job_ring == 1'(RING_HIGH) && stepped_r[RING_HIGH] == abort_seq_r) ||
               job_status == JOB_ABORTED);
 
-`ifdef KAL_JOBQ_PROGRESS
-      // Progress
-      assert (abort_time_r < TIMER_W'(ABORT_BOUND));
-      assert (head_time_r[RING_HIGH] < TIMER_W'(HEAD_BOUND_HIGH));
-      assert (head_time_r[RING_LOW] < TIMER_W'(HEAD_BOUND_LOW));
-`endif
     end else begin
       assert (!arvalid && !rready && !awvalid && !wvalid && !bready);
     end
@@ -576,33 +576,33 @@ module kal_jobq_formal
   localparam logic [2:0] S_LOCKED = 3'd3;
   localparam logic [2:0] S_FINAL = 3'd4;
 
-  logic          [            3:0]                 engine;
-  logic                                            engine_ring;
-  logic          [            2:0]                 high_slot;
-  logic          [            2:0]                 low_slot;
-  result_entry_t                                   high_entry;
-  result_entry_t                                   low_entry;
-  result_entry_t                                   wr_entry;
-  logic                                            wr_busy;
-  logic          [       RINGS-1:0][   HELD_W-1:0] dut_held;
-  logic          [ READ_BEATS_W-1:0]               rd_ar_left;
-  logic          [ READ_BEATS_W-1:0]               rd_r_left;
-  logic          [ READ_BEATS_W-1:0]               rd_index;
-  logic          [  BEAT_ADDR_W-1:0]               rd_ar_addr;
-  logic          [   DESC_BEATS-1:0][AXI_DATA_W-1:0] desc_words;
-  logic          [RESULT_BEATS_W-1:0]              wr_total;
-  logic          [RESULT_BEATS_W-1:0]              wr_aw_left;
-  logic          [RESULT_BEATS_W-1:0]              wr_issue_left;
-  logic          [RESULT_BEATS_W-1:0]              wr_issue_beat;
-  logic          [RESULT_BEATS_W-1:0]              wr_b_left;
-  logic          [                2:0]             wr_fifo_count;
-  logic                                            wr_stage_valid;
-  logic          [  BEAT_ADDR_W-1:0]               wr_base;
-  logic          [        SEQ_W-1:0]               slot_seq;
-  logic                                            desc_in_flight;
-  logic          [  BEAT_ADDR_W-1:0]               rd_start_addr;
-  logic                                            high_past_check;
-  logic                                            low_past_check;
+  logic          [               3:0]                 engine;
+  logic                                               engine_ring;
+  logic          [               2:0]                 high_slot;
+  logic          [               2:0]                 low_slot;
+  result_entry_t                                      high_entry;
+  result_entry_t                                      low_entry;
+  result_entry_t                                      wr_entry;
+  logic                                               wr_busy;
+  logic          [         RINGS-1:0][    HELD_W-1:0] dut_held;
+  logic          [  READ_BEATS_W-1:0]                 rd_ar_left;
+  logic          [  READ_BEATS_W-1:0]                 rd_r_left;
+  logic          [  READ_BEATS_W-1:0]                 rd_index;
+  logic          [   BEAT_ADDR_W-1:0]                 rd_ar_addr;
+  logic          [    DESC_BEATS-1:0][AXI_DATA_W-1:0] desc_words;
+  logic          [RESULT_BEATS_W-1:0]                 wr_total;
+  logic          [RESULT_BEATS_W-1:0]                 wr_aw_left;
+  logic          [RESULT_BEATS_W-1:0]                 wr_issue_left;
+  logic          [RESULT_BEATS_W-1:0]                 wr_issue_beat;
+  logic          [RESULT_BEATS_W-1:0]                 wr_b_left;
+  logic          [               2:0]                 wr_fifo_count;
+  logic                                               wr_stage_valid;
+  logic          [   BEAT_ADDR_W-1:0]                 wr_base;
+  logic          [         SEQ_W-1:0]                 slot_seq;
+  logic                                               desc_in_flight;
+  logic          [   BEAT_ADDR_W-1:0]                 rd_start_addr;
+  logic                                               high_past_check;
+  logic                                               low_past_check;
 
   assign engine = u_dut.engine_r;
   assign engine_ring = u_dut.engine_ring_r;
@@ -626,7 +626,7 @@ module kal_jobq_formal
   assign wr_stage_valid = u_dut.u_wr.stage_valid_r;
   assign wr_total = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts) +
       RESULT_BEATS_W'(HIT_BEATS) * RESULT_BEATS_W'(wr_entry.hits);
-  assign wr_base = result_addr(wr_entry.ring, stepped_r[wr_entry.ring])[AXI_ADDR_W-1:BEAT_LSB];
+  assign wr_base = result_addr(wr_entry.ring, stepped_r[wr_entry.ring]) [AXI_ADDR_W-1:BEAT_LSB];
   assign rd_start_addr = rd_ar_addr - BEAT_ADDR_W'(rd_r_left + rd_index - rd_ar_left);
   assign desc_in_flight = engine == E_DESC && rd_ar_left != '0;
   assign slot_seq = fetched_r[engine_ring] - 1'b1;
@@ -659,24 +659,29 @@ module kal_jobq_formal
       assert (low_slot != S_ENGINE || engine_ring == 1'(RING_LOW));
       assert (engine == E_IDLE || (engine_ring == 1'(RING_HIGH) ? high_slot : low_slot) == S_ENGINE);
       assert (engine == E_IDLE || engine_ring == 1'(RING_HIGH) || engine inside {E_DESC, E_CHECK, E_PAY, E_ENC});
-      assert (engine == E_IDLE || engine_ring == 1'(RING_LOW) || engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH,
+      assert (
+          engine == E_IDLE || engine_ring == 1'(RING_LOW) || engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH,
                                                                                    E_DECIDE, E_SRCH});
       assert (srch_busy_r == (engine == E_SRCH) && enc_busy_r == (engine == E_ENC) && !(drain_r && enc_busy_r));
       assert ((engine != E_SRCH && high_slot != S_LOCKED) || lock_valid_r);
       assert (!(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK, E_PAY}) || !drain_r);
-      assert (aborting_r == u_dut.aborting_r && (!u_dut.high_abort_r || aborting_r) &&
-              (!u_dut.low_abort_r || aborting_r));
+      assert (
+          aborting_r == u_dut.aborting_r && (!u_dut.high_abort_r || aborting_r) && (!u_dut.low_abort_r || aborting_r));
 
       // Read engine
       assert (rd_ar_left <= rd_r_left && 6'(read_owed_r) == rd_r_left - rd_ar_left);
       assert ((rd_r_left != '0) == (engine inside {E_DESC, E_CAND, E_PAY}));
-      assert (engine != E_DESC || (rd_r_left + rd_index == 6'(DESC_BEATS) &&
+      assert (
+          engine != E_DESC || (rd_r_left + rd_index == 6'(DESC_BEATS) &&
                                    (rd_ar_left == '0 || (rd_ar_left == 6'(DESC_BEATS) && rd_index == '0))));
       assert (!desc_in_flight || {rd_ar_addr, BEAT_LSB'(0)} == expected_addr[engine_ring]);
-      assert (engine != E_DESC || desc_in_flight || (desc_read_r && desc_ring_r == engine_ring &&
+      assert (
+          engine != E_DESC || desc_in_flight || (desc_read_r && desc_ring_r == engine_ring &&
                                                      4'(rd_index) == desc_beat_r && desc_seq_r == slot_seq));
-      assert (engine != E_CAND || (rd_r_left + rd_index == 6'(high_entry.attempts) && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
-      assert (engine != E_PAY || (rd_r_left + rd_index == 6'(u_dut.low_pay_words_r) &&
+      assert (
+          engine != E_CAND || (rd_r_left + rd_index == 6'(high_entry.attempts) && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
+      assert (
+          engine != E_PAY || (rd_r_left + rd_index == 6'(u_dut.low_pay_words_r) &&
                                   u_dut.low_pay_words_r <= 5'd2 && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
       assert (!(engine inside {E_CAND, E_PAY}) || rd_ar_left == rd_r_left + rd_index || !desc_read_r);
       assert (read_owed_r <= 5'd8 && rd_r_left <= 6'(DESC_BEATS) && rd_index <= 6'(DESC_BEATS));
@@ -684,8 +689,9 @@ module kal_jobq_formal
 
       // Descriptor words
       for (int beat = 0; beat < DESC_BEATS; beat++) begin
-        assert (!(engine == E_DESC && 6'(beat) < rd_index) || desc_beat_ok(beat, desc_words[beat], engine_ring,
-                                                                           slot_seq));
+        assert (!(engine == E_DESC && 6'(beat) < rd_index) || desc_beat_ok(
+            beat, desc_words[beat], engine_ring, slot_seq
+        ));
         assert (engine != E_CHECK || desc_beat_ok(beat, desc_words[beat], engine_ring, slot_seq));
       end
 
@@ -694,48 +700,62 @@ module kal_jobq_formal
         assert (producer_r[ring] <= RING_IDX_W'(RING_MASK) && consumer_r[ring] <= RING_IDX_W'(RING_MASK));
         assert (SEQ_W'(dut_held[ring]) == held[ring] + SEQ_W'(desc_in_flight && engine_ring == 1'(ring)));
         assert (SEQ_W'(dut_held[ring]) <= pending[ring]);
-        assert (dut_held[ring] == HELD_W'(ring == RING_HIGH ? high_slot != S_EMPTY : low_slot != S_EMPTY) +
+        assert (
+            dut_held[ring] == HELD_W'(ring == RING_HIGH ? high_slot != S_EMPTY : low_slot != S_EMPTY) +
                 HELD_W'(wr_busy && wr_entry.ring == 1'(ring)));
       end
-      assert (high_slot == S_EMPTY || (high_entry.ring == 1'(RING_HIGH) &&
+      assert (
+          high_slot == S_EMPTY || (high_entry.ring == 1'(RING_HIGH) &&
                                       high_entry.index == ((consumer_r[RING_HIGH] + RING_IDX_W'(dut_held[RING_HIGH]) -
                                                             1'b1) & RING_MASK)));
-      assert (low_slot == S_EMPTY || (low_entry.ring == 1'(RING_LOW) &&
+      assert (
+          low_slot == S_EMPTY || (low_entry.ring == 1'(RING_LOW) &&
                                      low_entry.index == ((consumer_r[RING_LOW] + RING_IDX_W'(dut_held[RING_LOW]) -
                                                           1'b1) & RING_MASK)));
       assert (high_entry.kind == ENTRY_RESULT || high_slot == S_FINAL || high_slot == S_EMPTY);
       assert (low_entry.kind == ENTRY_RESULT || low_slot == S_FINAL || low_slot == S_EMPTY);
-      assert (!high_past_check || (high_entry.tag == job_tag(RING_HIGH, fetched_r[RING_HIGH] - 1'b1) &&
-                                   {high_entry.result_addr, BEAT_LSB'(0)} == result_addr(RING_HIGH,
-                                                                                          fetched_r[RING_HIGH] - 1'b1) &&
-                                   high_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) &&
-                                   high_entry.hits <= high_entry.attempts));
-      assert (!low_past_check || (low_entry.tag == job_tag(RING_LOW, fetched_r[RING_LOW] - 1'b1) &&
-                                  {low_entry.result_addr, BEAT_LSB'(0)} == result_addr(RING_LOW,
-                                                                                        fetched_r[RING_LOW] - 1'b1) &&
-                                  low_entry.attempts == '0 && low_entry.hits == '0));
-      assert (low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
+      assert (!high_past_check || (high_entry.tag == job_tag(
+          RING_HIGH, fetched_r[RING_HIGH] - 1'b1
+      ) && {high_entry.result_addr, BEAT_LSB'(0)} == result_addr(
+          RING_HIGH, fetched_r[RING_HIGH] - 1'b1
+      ) && high_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) && high_entry.hits <= high_entry.attempts));
+      assert (!low_past_check || (low_entry.tag == job_tag(
+          RING_LOW, fetched_r[RING_LOW] - 1'b1
+      ) && {low_entry.result_addr, BEAT_LSB'(0)} == result_addr(
+          RING_LOW, fetched_r[RING_LOW] - 1'b1
+      ) && low_entry.attempts == '0 && low_entry.hits == '0));
+      assert (
+          low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
               (low_entry.attempts == '0 && low_entry.hits == '0));
-      assert (high_slot == S_EMPTY || !(engine_ring == 1'(RING_HIGH) && engine inside {E_DESC, E_CHECK}) ||
+      assert (
+          high_slot == S_EMPTY || !(engine_ring == 1'(RING_HIGH) && engine inside {E_DESC, E_CHECK}) ||
               (high_entry.hits == '0 && high_entry.kind == ENTRY_RESULT));
-      assert (low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
+      assert (
+          low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
               low_entry.kind == ENTRY_RESULT);
       assert (u_dut.high_job_r.cand_count <= 7'(CAND_SMALL));
-      assert (!(high_slot inside {S_WAIT, S_LOCKED} || (engine_ring == 1'(RING_HIGH) &&
+      assert (
+          !(high_slot inside {S_WAIT, S_LOCKED} || (engine_ring == 1'(RING_HIGH) &&
                                                        engine inside {E_CAND, E_MATCH, E_DECIDE, E_SRCH})) ||
               high_entry.attempts == ATT_COUNT_W'(u_dut.high_job_r.cand_count));
 
       // Result writer
       assert (!wr_busy || (wr_entry.index == consumer_r[wr_entry.ring]));
+      assert (
+          wr_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR} &&
+                      high_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR} &&
+                      low_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR});
       assert (u_dut.u_wr.fifo_wr_ptr_r == u_dut.u_wr.fifo_rd_ptr_r + 2'(wr_fifo_count));
       if (!wr_busy || wr_entry.kind != ENTRY_RESULT) begin
         assert (wr_aw_left == '0 && wr_issue_left == '0 && wr_b_left == '0 && wr_fifo_count == '0 && !wr_stage_valid);
         assert (aw_owed_r == '0 && w_owed_r == '0 && rec_w_beats_r == '0 && rec_aw_beats_r == '0);
       end else begin
-        assert (wr_entry.tag == job_tag(wr_entry.ring, stepped_r[wr_entry.ring]) &&
-                wr_entry.result_addr == wr_base && wr_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) &&
-                wr_entry.hits <= wr_entry.attempts);
-        assert (u_dut.u_wr.record_end_r == RESULT_BEATS_W'(HEADER_BEATS) +
+        assert (wr_entry.tag == job_tag(
+            wr_entry.ring, stepped_r[wr_entry.ring]
+        ) && wr_entry.result_addr == wr_base && wr_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) &&
+            wr_entry.hits <= wr_entry.attempts);
+        assert (
+            u_dut.u_wr.record_end_r == RESULT_BEATS_W'(HEADER_BEATS) +
                 RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts));
         assert ((wr_aw_left == '0 || wr_aw_left == wr_total) && 9'(rec_aw_beats_r) == wr_total - wr_aw_left);
         assert ((wr_b_left == '0 || wr_b_left == wr_total) && wr_issue_left <= wr_b_left);
@@ -749,16 +769,18 @@ module kal_jobq_formal
         assert (aw_owed_r == 2'(wr_aw_left == '0 && wr_b_left != '0));
         assert (w_owed_r == 2'(9'(rec_w_beats_r) == wr_total && wr_b_left != '0));
         assert (wr_b_left != '0 || (9'(rec_w_beats_r) == wr_total && wr_aw_left == '0));
-        assert (!wr_stage_valid || (u_dut.u_wr.stage_last_r == (wr_issue_beat == wr_total) &&
+        assert (
+            !wr_stage_valid || (u_dut.u_wr.stage_last_r == (wr_issue_beat == wr_total) &&
                                     (wr_issue_beat != 9'd1 || (u_dut.u_wr.stage_region_r == 2'd0 &&
                                                                u_dut.u_wr.stage_part_r == 2'd0))));
         for (int slot = 0; slot < 4; slot++) begin
-          assert (!(3'(slot) < wr_fifo_count) ||
+          assert (
+              !(3'(slot) < wr_fifo_count) ||
                   (u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r + 2'(slot))][AXI_DATA_W] ==
                    (9'(rec_w_beats_r) + 9'(slot) + 9'd1 == wr_total) &&
                    (9'(rec_w_beats_r) + 9'(slot) != '0 ||
-                    header_ok(u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r + 2'(slot))][AXI_DATA_W-1:0],
-                              wr_entry))));
+                    header_ok(u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r+2'(slot))][AXI_DATA_W-1:0], wr_entry))))
+              ;
         end
         assert (rec_w_beats_r == '0 || header_ok(rec_header_r, wr_entry));
         assert (rec_aw_beats_r == '0 || rec_addr_r == {wr_base, BEAT_LSB'(0)});
@@ -767,12 +789,242 @@ module kal_jobq_formal
       // Abort of a waiting job
       if (abort_wait_r) begin
         assert (aborting_r && SEQ_W'(abort_seq_r - stepped_r[RING_HIGH]) < held[RING_HIGH]);
-        assert ((high_slot == S_FINAL && abort_seq_r == fetched_r[RING_HIGH] - 1'b1 &&
+        assert (
+            (high_slot == S_FINAL && abort_seq_r == fetched_r[RING_HIGH] - 1'b1 &&
                  high_entry.kind == ENTRY_RESULT && high_entry.status == JOB_ABORTED) ||
                 (high_slot == S_EMPTY && wr_busy && wr_entry.ring == 1'(RING_HIGH) &&
                  abort_seq_r == stepped_r[RING_HIGH] && wr_entry.kind == ENTRY_RESULT &&
                  wr_entry.status == JOB_ABORTED));
       end
+    end
+  end
+
+  // PROGRESS BOUNDS
+  // Each bound is an upper bound on the cycles still needed, which falls by at least one every cycle. A read of n
+  // beats ends within READ_BOUND(n) cycles of its start, a result of n beats retires within RECORD_BOUND(n) cycles of
+  // its hand-over to the writer, and a waiting job ended by an abort retires within ABORT_BOUND cycles.
+  localparam int unsigned HANDSHAKE = AXI_STALL + 1;  // cycles of one handshake at most
+  localparam int unsigned BOUND_W = TIMER_W + 2;
+
+  function automatic int unsigned read_bound(input int unsigned beats);
+    return ((beats > 1) ? 2 : 1) * HANDSHAKE + beats * HANDSHAKE;
+  endfunction
+
+  function automatic int unsigned record_bound(input int unsigned beats);
+    return beats * HANDSHAKE + HANDSHAKE + 3;
+  endfunction
+
+  logic [       TIMER_W-1:0] read_time_r;
+  logic [       TIMER_W-1:0] record_time_r;
+  logic [       BOUND_W-1:0] read_left;  // cycles the read engine may still take
+  logic [       BOUND_W-1:0] w_left;  // cycles until the last write beat
+  logic [       BOUND_W-1:0] aw_left;
+  logic [       BOUND_W-1:0] record_left;  // cycles until the writer finishes its job
+  logic [       BOUND_W-1:0] abort_left;
+  logic [               2:0] read_bursts;
+  logic [RESULT_BEATS_W-1:0] w_beats_left;
+  logic [RESULT_BEATS_W-1:0] slot_total;
+
+  assign read_bursts = (rd_ar_left == '0) ? 3'd0 : (rd_ar_left > 6'(u_dut.u_rd.ar_beats)) ? 3'd2 : 3'd1;
+  assign read_left = (rd_r_left == '0) ? '0 : BOUND_W'(read_bursts) * BOUND_W'(HANDSHAKE) - BOUND_W'(ar_wait_r) +
+      BOUND_W'(rd_r_left) * BOUND_W'(HANDSHAKE) - BOUND_W'(r_wait_r);
+
+  assign w_beats_left = wr_total - 9'(rec_w_beats_r);
+  assign w_left = (w_beats_left == '0) ? '0 : BOUND_W'(w_beats_left) * BOUND_W'(HANDSHAKE) - BOUND_W'(w_wait_r) +
+      ((wr_issue_beat == '0) ? BOUND_W'(2) : (wr_fifo_count == '0) ? BOUND_W'(1) : BOUND_W'(0));
+  assign aw_left = (wr_aw_left == '0) ? '0 : BOUND_W'(HANDSHAKE) - BOUND_W'(aw_wait_r);
+
+  always_comb begin
+    if (!wr_busy) record_left = '0;
+    else if (wr_b_left == '0 || wr_entry.kind != ENTRY_RESULT) record_left = BOUND_W'(1);
+    else if (b_owed) record_left = BOUND_W'(1 + HANDSHAKE) - BOUND_W'(b_wait_r);
+    else record_left = BOUND_W'(1 + HANDSHAKE) + ((w_left > aw_left) ? w_left : aw_left);
+  end
+
+  assign slot_total = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) *
+      RESULT_BEATS_W'(high_entry.attempts) + RESULT_BEATS_W'(HIT_BEATS) * RESULT_BEATS_W'(high_entry.hits);
+  assign abort_left = (high_slot == S_FINAL) ? record_left + BOUND_W'(1) + BOUND_W'(record_bound(
+      32'(slot_total)
+  )) : record_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_time_r   <= '0;
+      record_time_r <= '0;
+    end else begin
+      read_time_r   <= u_dut.rd_start ? '0 : read_time_r + TIMER_W'(rd_r_left != '0);
+      record_time_r <= u_dut.u_wr.accept ? '0 : record_time_r + TIMER_W'(wr_busy);
+    end
+  end
+
+  // Work left of the head jobs. A high-ring job in its slot may still wait for the writer's current result, for the
+  // low-ring job in the slot and for one more low-ring job fetched while it waits for its bank.
+  localparam int unsigned SRCH_LEFT_MAX = SRCH_CYCLES + 1;
+  localparam int unsigned ENC_LEFT_MAX = ENC_CYCLES + 1;
+  localparam int unsigned WAIT_LEFT_MAX = WAIT_CYCLES + 2;
+  localparam int unsigned PAY_READ_MAX = read_bound(2);
+  localparam int unsigned DESC_READ_MAX = read_bound(DESC_BEATS);
+  localparam int unsigned LOW_ENGINE_MAX = DESC_READ_MAX + 1 + PAY_READ_MAX + ENC_LEFT_MAX;
+  localparam int unsigned AFTER_LOCK = 1 + SRCH_LEFT_MAX;
+  localparam int unsigned WAIT_PHASE_MAX = WAIT_LEFT_MAX + LOW_ENGINE_MAX + AFTER_LOCK;
+  localparam int unsigned DECIDE_LEFT = 1 + WAIT_PHASE_MAX;
+  localparam int unsigned MATCH_LEFT = 1 + DECIDE_LEFT;
+  localparam int unsigned CHECK_LEFT = 1 + PAY_READ_MAX + MATCH_LEFT;
+  localparam int unsigned LOW_RECORD = 1 + record_bound(HEADER_BEATS);
+  localparam int unsigned HIGH_RECORD = 1 + record_bound(HEADER_BEATS + (RECORD_BEATS + HIT_BEATS) * CAND_SMALL);
+  localparam int unsigned HIGH_HEAD_BOUND = DESC_READ_MAX + CHECK_LEFT + LOW_ENGINE_MAX + 3 * LOW_RECORD + HIGH_RECORD;
+  localparam int unsigned LOW_HEAD_BOUND = DESC_READ_MAX + 1 + PAY_READ_MAX + ENC_LEFT_MAX + HIGH_RECORD +
+      DESC_READ_MAX + CHECK_LEFT + HIGH_RECORD + LOW_RECORD;
+
+  logic               low_in_wait_r;  // a low-ring job was fetched during the current bank wait
+  logic [BOUND_W-1:0] low_engine_left;
+  logic [BOUND_W-1:0] high_engine_left;
+  logic [BOUND_W-1:0] high_slot_left;  // the high slot job up to its retire, other jobs aside
+  logic [BOUND_W-1:0] high_head_left;
+  logic [BOUND_W-1:0] low_head_left;
+  logic               low_on_engine;
+  logic               high_before_wait;
+  logic [BOUND_W-1:0] wait_left;
+
+  assign low_on_engine = engine != E_IDLE && engine_ring == 1'(RING_LOW);
+  assign high_before_wait = high_slot == S_WAIT ||
+      (high_slot == S_ENGINE && engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH, E_DECIDE});
+  assign wait_left = (lock_valid_r || lock_stale_r) ? BOUND_W'(1) : BOUND_W'(WAIT_LEFT_MAX) - BOUND_W'(wait_time_r);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || high_slot != S_WAIT) low_in_wait_r <= 1'b0;
+    else if (u_dut.fetch_low) low_in_wait_r <= 1'b1;
+  end
+
+  always_comb begin
+    case (engine)
+      E_DESC:  low_engine_left = read_left + BOUND_W'(1 + PAY_READ_MAX + ENC_LEFT_MAX);
+      E_CHECK: low_engine_left = BOUND_W'(1 + PAY_READ_MAX + ENC_LEFT_MAX);
+      E_PAY:   low_engine_left = read_left + BOUND_W'(ENC_LEFT_MAX);
+      default: low_engine_left = BOUND_W'(ENC_LEFT_MAX) - BOUND_W'(enc_time_r);
+    endcase
+    if (!low_on_engine) low_engine_left = '0;
+
+    high_engine_left = '0;
+    if (high_slot == S_ENGINE) begin
+      case (engine)
+        E_DESC:   high_engine_left = read_left + BOUND_W'(CHECK_LEFT);
+        E_CHECK:  high_engine_left = BOUND_W'(CHECK_LEFT);
+        E_CAND:   high_engine_left = read_left + BOUND_W'(MATCH_LEFT);
+        E_MATCH:  high_engine_left = BOUND_W'(MATCH_LEFT);
+        E_DECIDE: high_engine_left = BOUND_W'(DECIDE_LEFT);
+        default:  high_engine_left = BOUND_W'(SRCH_LEFT_MAX) - BOUND_W'(srch_time_r);
+      endcase
+    end else if (high_slot == S_WAIT) begin
+      high_engine_left = wait_left + low_engine_left + (low_in_wait_r ? '0 : BOUND_W'(LOW_ENGINE_MAX)) +
+          BOUND_W'(AFTER_LOCK);
+    end else if (high_slot == S_LOCKED) begin
+      high_engine_left = low_engine_left + BOUND_W'(AFTER_LOCK);
+    end
+
+    if (high_slot == S_EMPTY) high_slot_left = '0;
+    else if (high_slot == S_FINAL && high_entry.kind != ENTRY_RESULT) high_slot_left = BOUND_W'(2);
+    else if (high_slot == S_FINAL) high_slot_left = BOUND_W'(1 + record_bound(32'(slot_total)));
+    else high_slot_left = high_engine_left + BOUND_W'(HIGH_RECORD);
+
+    if (wr_busy && wr_entry.ring == 1'(RING_HIGH)) begin
+      high_head_left = record_left;
+    end else begin
+      high_head_left = record_left + high_slot_left;
+      if (high_slot != S_FINAL && low_slot != S_EMPTY) high_head_left = high_head_left + BOUND_W'(LOW_RECORD);
+      if (high_before_wait && !low_in_wait_r) high_head_left = high_head_left + BOUND_W'(LOW_RECORD);
+    end
+
+    if (wr_busy && wr_entry.ring == 1'(RING_LOW)) low_head_left = record_left;
+    else low_head_left = low_engine_left + record_left + high_slot_left + BOUND_W'(LOW_RECORD);
+  end
+
+`ifdef KAL_JOBQ_PROGRESS
+  // Only the assertions named progress_* are proven by the progress task, which assumes all others.
+  always_comb begin
+    if (rst_n) begin
+      // Environment waits
+      progress_ar_wait : assert (ar_wait_r <= TIMER_W'(AXI_STALL) && (ar_wait_r == '0 || arvalid));
+      progress_r_wait : assert (r_wait_r <= TIMER_W'(AXI_STALL) && (r_wait_r == '0 || read_owed_r != '0));
+      progress_aw_wait : assert (aw_wait_r <= TIMER_W'(AXI_STALL) && (aw_wait_r == '0 || awvalid));
+      progress_w_wait : assert (w_wait_r <= TIMER_W'(AXI_STALL) && (w_wait_r == '0 || wvalid));
+      progress_b_wait : assert (b_wait_r <= TIMER_W'(AXI_STALL) && (b_wait_r == '0 || b_owed));
+      progress_srch_wait : assert (srch_time_r <= TIMER_W'(SRCH_CYCLES) && (srch_time_r == '0 || srch_busy_r));
+      progress_enc_wait : assert (enc_time_r <= TIMER_W'(ENC_CYCLES) && (enc_time_r == '0 || enc_busy_r));
+      progress_bank_wait :
+      assert (!waiting || (wait_time_r <= TIMER_W'(WAIT_CYCLES + 1) &&
+                           (wait_time_r <= TIMER_W'(WAIT_CYCLES) || lock_valid_r || lock_stale_r)));
+
+      // One low-ring job at most is fetched during a bank wait
+      progress_low_in_wait : assert (!low_in_wait_r || high_slot inside {S_WAIT, S_LOCKED, S_FINAL});
+      progress_low_in_wait_desc :
+      assert (!low_in_wait_r || high_slot != S_WAIT || (engine == E_DESC && engine_ring == 1'(RING_LOW) &&
+                                                        TIMER_W'(rd_index) <= wait_time_r));
+
+      // Only high-ring results carry kal_srch records
+      progress_low_records :
+      assert ((!wr_busy || wr_entry.ring == 1'(RING_HIGH) || !wr_entry.from_srch) &&
+              (low_slot == S_EMPTY || !low_entry.from_srch));
+      progress_record_busy : assert (!u_dut.u_wr.o_rec_busy || (wr_busy && wr_entry.ring == 1'(RING_HIGH)));
+
+      // Write pipeline stays full once started
+      progress_issue_full :
+      assert (!wr_busy || wr_entry.kind != ENTRY_RESULT || wr_issue_left == '0 || wr_issue_beat < 9'd2 ||
+              4'(wr_fifo_count) + 4'(wr_stage_valid) >= 4'd2);
+      progress_issue_start :
+      assert (!wr_busy || wr_entry.kind != ENTRY_RESULT || wr_issue_beat != 9'd1 ||
+              4'(wr_fifo_count) + 4'(wr_stage_valid) >= 4'd1);
+
+      // Bounds
+      progress_read :
+      assert (rd_r_left == '0 || BOUND_W'(read_time_r) + read_left <= BOUND_W'(read_bound(32'(rd_r_left + rd_index))));
+      progress_record :
+      assert (!wr_busy || BOUND_W'(record_time_r) + record_left <= BOUND_W'(1 + record_bound(32'(wr_total))));
+      progress_abort : assert (!abort_wait_r || BOUND_W'(abort_time_r) + abort_left <= BOUND_W'(ABORT_BOUND));
+      progress_head_high :
+      assert (held[RING_HIGH] == '0 || BOUND_W'(head_time_r[RING_HIGH]) + high_head_left <= BOUND_W'(HIGH_HEAD_BOUND));
+      progress_head_low :
+      assert (held[RING_LOW] == '0 || BOUND_W'(head_time_r[RING_LOW]) + low_head_left <= BOUND_W'(LOW_HEAD_BOUND));
+    end
+  end
+`endif
+
+  // REACHABILITY
+  logic abort_retired_r;
+  logic decode_retire;
+
+  assign decode_retire = job_retire && job_ring == 1'(RING_HIGH) && u_dut.u_wr.entry_r.from_srch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_retired_r <= 1'b0;
+    end else begin
+      if (abort_wait_r && job_retire && job_ring == 1'(RING_HIGH) && stepped_r[RING_HIGH] == abort_seq_r) begin
+        abort_retired_r <= 1'b1;
+      end
+    end
+  end
+
+`ifdef KAL_JOBQ_REACH
+  // Memory and engines answer at once, so that the search for the traces stays short
+  always_comb begin
+    assume (!arvalid || i_arready);
+    assume (read_owed_r == '0 || i_rvalid);
+    assume (!awvalid || i_awready);
+    assume (!wvalid || i_wready);
+    assume (!b_owed || i_bvalid);
+    assume (!srch_busy_r || i_srch_done);
+    assume (!enc_busy_r || i_uci_done || uci_abort);
+    assume (!drain_r || i_drain_end);
+    assume (i_rresp == '0 && i_bresp == '0 && i_enable);
+  end
+`endif
+
+  always_comb begin
+    if (rst_n) begin
+      cover (decode_retire);
+      cover (job_retire && job_ring == 1'(RING_LOW) && job_status == JOB_OK);
+      cover (abort_retired_r);
     end
   end
 

@@ -6,8 +6,10 @@ module kal_jobq_props
   import kal_regs_pkg::RING_HIGH;
   import kal_regs_pkg::RING_IDX_W;
 #(
-    parameter int unsigned HEAD_BOUND  = 20000,
-    parameter int unsigned ABORT_BOUND = 20000
+    parameter int unsigned READ_BOUND   = 20000,
+    parameter int unsigned RECORD_BOUND = 20000,
+    parameter int unsigned HEAD_BOUND   = 20000,
+    parameter int unsigned ABORT_BOUND  = 20000
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,25 +27,29 @@ module kal_jobq_props
     input logic                                   i_abort,
     input logic                                   o_abort_done,
     input logic                                   o_waiting,
-    input logic [RINGS-1:0][     AXI_ADDR_W-1:0] i_ring_base,
-    input logic [RINGS-1:0][    RING_SIZE_W-1:0] i_ring_size,
-    input logic [RINGS-1:0][     RING_IDX_W-1:0] i_ring_producer,
-    input logic [RINGS-1:0][     RING_IDX_W-1:0] i_ring_consumer,
-    input logic [RINGS-1:0]                      o_consumer_step,
+    input logic [     RINGS-1:0][ AXI_ADDR_W-1:0] i_ring_base,
+    input logic [     RINGS-1:0][RING_SIZE_W-1:0] i_ring_size,
+    input logic [     RINGS-1:0][ RING_IDX_W-1:0] i_ring_producer,
+    input logic [     RINGS-1:0][ RING_IDX_W-1:0] i_ring_consumer,
+    input logic [     RINGS-1:0]                  o_consumer_step,
     input logic                                   o_job_retire,
     input logic                                   o_job_ring,
-    input logic [                          2:0] o_job_status,
+    input logic [           2:0]                  o_job_status,
     input logic                                   o_fetch_error,
     input logic                                   o_fetch_error_ring,
-    input logic [     RING_IDX_W-1:0]            o_fetch_error_index,
+    input logic [RING_IDX_W-1:0]                  o_fetch_error_index,
 
-    input logic                   desc_start,  // descriptor read starts
+    input logic                   read_start,
+    input logic                   read_idle,
+    input logic                   record_start,       // the writer takes a job
+    input logic                   record_busy,
+    input logic                   desc_start,         // descriptor read starts
     input logic                   desc_ring,
     input logic [BEAT_ADDR_W-1:0] desc_addr,
-    input logic [ RING_IDX_W-1:0] entry_index,  // job held by the result writer
+    input logic [ RING_IDX_W-1:0] entry_index,        // job held by the result writer
     input logic [BEAT_ADDR_W-1:0] entry_result_addr,
     input logic [           31:0] entry_tag,
-    input logic [ RING_IDX_W-1:0] slot_index  // job in the high-ring slot
+    input logic [ RING_IDX_W-1:0] slot_index          // job in the high-ring slot
 );
 
   localparam int unsigned HELD_W = 3;
@@ -130,14 +136,22 @@ module kal_jobq_props
   end
 
   // TIME AT THE HEAD
-  logic [RINGS-1:0][TIME_W-1:0] head_time_r;
-  logic [   TIME_W-1:0]         abort_time_r;
+  logic [ RINGS-1:0][TIME_W-1:0] head_time_r;
+  logic [TIME_W-1:0]             abort_time_r;
+  logic [TIME_W-1:0]             read_time_r;
+  logic [TIME_W-1:0]             record_time_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_time_r  <= '0;
-      abort_time_r <= '0;
+      head_time_r   <= '0;
+      abort_time_r  <= '0;
+      read_time_r   <= '0;
+      record_time_r <= '0;
     end else begin
+      if (read_start) read_time_r <= '0;
+      else if (!read_idle && read_time_r != '1) read_time_r <= read_time_r + 1'b1;
+      if (record_start) record_time_r <= '0;
+      else if (record_busy && record_time_r != '1) record_time_r <= record_time_r + 1'b1;
       for (int ring = 0; ring < RINGS; ring++) begin
         if (held_r[ring] == '0 || o_consumer_step[ring]) head_time_r[ring] <= '0;
         else if (head_time_r[ring] != '1) head_time_r[ring] <= head_time_r[ring] + 1'b1;
@@ -191,6 +205,12 @@ module kal_jobq_props
   a_abort_status :
   assert property (@(posedge clk) disable iff (!rst_n) abort_retire |-> o_job_status == 3'(JOB_ABORTED));
 
+  a_read_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_idle |-> read_time_r < TIME_W'(READ_BOUND));
+
+  a_record_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) record_busy |-> record_time_r < TIME_W'(RECORD_BOUND));
+
   a_abort_progress :
   assert property (@(posedge clk) disable iff (!rst_n) abort_time_r < TIME_W'(ABORT_BOUND));
 
@@ -222,6 +242,10 @@ bind kal_jobq kal_jobq_props u_kal_jobq_props (
     .o_fetch_error      (o_fetch_error),
     .o_fetch_error_ring (o_fetch_error_ring),
     .o_fetch_error_index(o_fetch_error_index),
+    .read_start         (rd_start),
+    .read_idle          (rd_idle),
+    .record_start       (u_wr.accept),
+    .record_busy        (u_wr.busy_r),
     .desc_start         (rd_start && engine_nxt == ENG_DESC),
     .desc_ring          (engine_ring_nxt),
     .desc_addr          (rd_addr),
