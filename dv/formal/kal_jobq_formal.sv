@@ -300,8 +300,9 @@ module kal_jobq_formal
   end
 
   // ABSTRACT AXI4 MEMORY
-  // Every handshake waits at most AXI_STALL cycles. Descriptors carry the tag {ring, sequence number} and a result
-  // address derived from it, short candidate lists and short UCI payloads. Other data is free.
+  // Every handshake waits at most AXI_STALL cycles, with any response. Descriptors carry the tag {ring, sequence
+  // number}, a result address derived from it, a candidate list or payload below 128 GB, at most CAND_SMALL candidates
+  // and at most UCI_A_SMALL payload bits. Other data is free.
   logic [        4:0] read_owed_r;  // beats of accepted bursts not yet returned
   logic [        1:0] aw_owed_r;  // write bursts accepted and not yet answered
   logic [        1:0] w_owed_r;  // last write beats sent and not yet answered
@@ -370,7 +371,6 @@ module kal_jobq_formal
   always_comb begin
     assume (!i_rvalid || read_owed_r != '0);
     assume (!i_bvalid || b_owed);
-    assume (i_rdata[AXI_ADDR_W-1-:3] == '0);
     assume (!arvalid || i_arready || ar_wait_r < TIMER_W'(AXI_STALL));
     assume (read_owed_r == '0 || i_rvalid || r_wait_r < TIMER_W'(AXI_STALL));
     assume (!awvalid || i_awready || aw_wait_r < TIMER_W'(AXI_STALL));
@@ -381,6 +381,7 @@ module kal_jobq_formal
       assume (i_rdata[63:56] <= 8'(CAND_SMALL));
     end
     if (desc_read_r && desc_beat_r == 4'd1) assume (i_rdata[AXI_ADDR_W-1:0] == result_addr(desc_ring_r, desc_seq_r));
+    if (desc_read_r && desc_beat_r == 4'd2) assume (i_rdata[AXI_ADDR_W-1-:3] == '0);
     if (desc_read_r && desc_beat_r == 4'd3 && desc_ring_r == 1'(RING_LOW)) assume (i_rdata[15:0] <= 16'(UCI_A_SMALL));
   end
 
@@ -638,9 +639,10 @@ module kal_jobq_formal
   function automatic logic desc_beat_ok(input int unsigned beat, input logic [AXI_DATA_W-1:0] word, input logic ring,
                                         input logic [SEQ_W-1:0] seq);
     logic ok;
-    ok = word[AXI_ADDR_W-1-:3] == '0;
+    ok = 1'b1;
     if (beat == 0) ok = ok && word[31:0] == job_tag(ring, seq) && word[63:56] <= 8'(CAND_SMALL);
     if (beat == 1) ok = ok && word[AXI_ADDR_W-1:0] == result_addr(ring, seq);
+    if (beat == 2) ok = ok && word[AXI_ADDR_W-1-:3] == '0;
     if (beat == 3 && ring == 1'(RING_LOW)) ok = ok && word[15:0] <= 16'(UCI_A_SMALL);
     return ok;
   endfunction
