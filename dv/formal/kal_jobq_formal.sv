@@ -802,9 +802,10 @@ module kal_jobq_formal
   end
 
   // PROGRESS BOUNDS
-  // Each bound is an upper bound on the cycles still needed, which falls by at least one every cycle. A read of n
-  // beats ends within READ_BOUND(n) cycles of its start, a result of n beats retires within RECORD_BOUND(n) cycles of
-  // its hand-over to the writer, and a waiting job ended by an abort retires within ABORT_BOUND cycles.
+  // Each *_left value is an upper bound on the cycles still needed, which falls by at least one every cycle. A read of
+  // n beats ends within read_bound(n) cycles of its start, a result of n beats retires within record_bound(n) + 1
+  // cycles of its hand-over to the writer, a waiting job ended by an abort retires within ABORT_BOUND cycles, and a
+  // job at the head of its ring retires within HIGH_HEAD_BOUND or LOW_HEAD_BOUND cycles.
   localparam int unsigned HANDSHAKE = AXI_STALL + 1;  // cycles of one handshake at most
   localparam int unsigned BOUND_W = TIMER_W + 2;
 
