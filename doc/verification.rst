@@ -11,9 +11,10 @@ value comes from the model, from py3gpp, or from a small reference written in
 the test from the specification. No expected value is read back from the
 design.
 
-CI runs ``make ci``, which is ``lint``, ``elab``, ``test``, ``coverage``,
-``formal`` and ``mutants`` in that order. The coverage target runs the whole
-suite a second time on coverage builds.
+CI runs ``make ci``. The tests run once, on coverage builds, and that run
+gives both the test result and the coverage. Lint, elaboration, the proofs and
+the mutants run beside it at a lower priority, and ``make ci`` fails when any
+of them fails. ``make test`` runs the same tests on plain builds outside CI.
 
 A test is named here as file and cocotb test, for example
 ``test_list.py::two_rntis_on_two_paths``. pytest runs each file's cocotb tests
@@ -338,7 +339,7 @@ Requirement targets
        erased
      - ``make accuracy`` on the model
    * - False detection
-     - one pass in 50,000 attempts per category
+     - one pass in 50,000 attempts over the categories
      - ``make false-detection`` on the model
 
 Corner cases
@@ -441,9 +442,10 @@ Review findings
 Invariants
 ----------
 
-Each invariant is a concurrent assertion in the RTL, so it runs in every
-Verilator test, and the list and queue invariants are also proved with
-SymbiYosys at N = 32 and L = 4.
+Each invariant is a concurrent assertion in the RTL or in a bound property
+file, so it runs in the Verilator tests, and every one is also proved with
+SymbiYosys at small sizes (kal_list and kal_core at N = 32 and L = 4, kal_jobq
+with rings of four entries).
 
 .. list-table::
    :header-rows: 1
@@ -462,8 +464,14 @@ SymbiYosys at N = 32 and L = 4.
      - dv/formal/kal_list.sby task structure
    * - Every job yields exactly one result
      - kal_jobq: steps equal reported results per ring, one retire or fetch
-       error per step, kal_srch: one status per attempt at job end
-     - dv/formal/kal_jobq.sby, bounded at depth 22
+       error per step, kal_jobq_props: one result per step, fetch in ring
+       order below PRODUCER, a retired job is its ring's head and its record
+       is written once and whole, kal_srch: one status per attempt at job end
+     - dv/formal/kal_jobq.sby task safety, k-induction at depth 3
+   * - Every held job retires within a bound
+     - kal_jobq_props: head, abort, read and record timers, checked as
+       watchdogs at 20,000 cycles
+     - dv/formal/kal_jobq.sby task progress, k-induction at depth 3
    * - Every attempt ends within a cycle bound
      - kal_dec: the watchdog never fires and abort ends within 16 cycles,
        kal_srch: abort age at most 16, kal_core_formal: age at most 62 and
@@ -473,6 +481,53 @@ SymbiYosys at N = 32 and L = 4.
 
 The metric task of ``kal_list.sby`` proves the normalized metrics at depth 4,
 and its reach task covers the list states at depth 16.
+
+Job queue proof
+~~~~~~~~~~~~~~~
+
+We prove kal_jobq over whole jobs. The harness keeps kal_jobq as RTL and
+models everything around it. Both rings have SIZE = 2. The AXI4 subordinate
+answers every handshake within 2 stall cycles, with any response. Descriptor
+i of a ring carries the tag {ring, i mod 8} and a result address derived
+from it, at most 2 candidates and UCI payloads of at most 128 bits. kal_srch
+ends a job within 6 cycles with ATTEMPTS = CAND_COUNT, kal_enc buffers a
+packet within 4 cycles and the packet leaves the port within 4 more, and a
+waiting job sees its bank, a later slot or the wait limit within 4 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Proven statement
+   * - One result per step
+     - Every CONSUMER step comes with exactly one retired result or one
+       logged fetch error of that ring.
+   * - No result written twice
+     - A retired job is the head of its ring, its result starts at its own
+       address, and its bursts carry exactly 4 + 2 ATTEMPTS + 4 HITS beats,
+       all answered. A fetch error writes nothing.
+   * - No descriptor lost or fetched twice
+     - Descriptors are read in ring order below PRODUCER, each once, and
+       every fetched job retires within the bounds below.
+   * - Abort of a waiting job
+     - The job stops waiting at once, retires ABORTED within 109 cycles, and
+       the abort completes only after it.
+   * - Progress
+     - A high-ring job retires within 267 cycles of reaching the head. A
+       low-ring job retires within 284 cycles of reaching the head or of the
+       last high-ring descriptor fetch, whichever is later.
+
+The safety task proves the first four properties with about 60 invariants
+that tie the engine, the slots, the read engine and the result writer to the
+harness counters. The progress task assumes them and proves the bounds,
+which also cover a read of n beats (3n + 6 cycles) and a result of n beats
+(3n + 7 cycles from its hand-over). The reach task shows a whole decode job,
+a whole UCI job and a waiting job ended by an abort, at depths 29, 24 and
+29, each in its own trace. The bounds follow from the delay bounds and are
+not the block's latency in the system. Results never cross a 4 KB page in the
+proof, so multi-burst results and page splits are left to simulation, and only
+the low four bits of the written tag are compared.
 
 ``kal_core.sby`` runs kal_core at N = 32 and L = 4 with free starts, aborts,
 resets, channel LLRs and tables. Starts follow the core interface, and the
@@ -513,7 +568,10 @@ test. A line is hit when every point on it is hit, and branches are the if,
 else and case arms and the two sides of each conditional operator. The macro
 models and the harness files are not counted. The check fails below 90 % of
 lines or branches, on an exclusion without a reason or one that matches
-nothing, and on any cover point below that was never hit.
+nothing, and on any cover point below that was never hit. It also fails when a
+run that wrote results has no ``coverage.dat``, when no passing run is left to
+merge, when the merge holds a line that is not a coverage point, and when the
+report has no total line.
 
 Exclusions sit in ``dv/coverage/exclusions.txt``, one file and line range per
 line with its reason, and only code that no input can reach is excluded.
@@ -646,7 +704,10 @@ logic and fifteen in datapath, and picked each fault from a fixed list of
 operators. The table ``dv/mutants/mutants.csv`` holds the old text, the new
 text and the test that must catch each one, and it was committed before any
 run. ``make mutants`` applies each row to its own copy under
-``build/mutants`` and runs the row's test there. A build error or a
+``build/mutants`` and runs the row's test there on a coverage build. The rows
+and the unmutated runs of their tests go through one queue, and every row of a
+test that fails unmutated is reported as such. In CI the unmutated result of
+each test is taken from the junit file of the coverage run. A build error or a
 wall-clock time-out is never a kill, while the testbench's own cycle watchdog
 is.
 
@@ -677,8 +738,9 @@ Not run in CI
        floating-point peer, at AL 2 and 8 with and without erasures, is far
        beyond the CI time budget.
    * - make false-detection
-     - 50,000 attempts in each category on the model is far beyond the CI
-       time budget.
+     - A statistical measurement on the model rather than a check of the RTL.
+       Its 50,004 attempts, 8,334 in each of the six categories, take about
+       270 CPU-seconds.
    * - make synth
      - Full-size synthesis and timing need the IHP SG13G2 PDK and run well
        past the CI time budget.
