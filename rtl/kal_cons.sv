@@ -2,7 +2,9 @@
 module kal_cons
   import kal_pkg::*;
   import kal_tables_pkg::*;
-(
+#(
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_UL
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       i_build,
@@ -19,13 +21,41 @@ module kal_cons
 );
 
   localparam int unsigned LANES_Q = 8;  // reliability entries per cycle
-  localparam int unsigned Q_W = RELIABILITY_W;
-  localparam int unsigned STEP_W = $clog2(RELIABILITY_LEN / LANES_Q);
+  localparam int unsigned N_LIVE = 1 << LOG_N_MAX;
+  localparam int unsigned LEAVES_LIVE = N_LIVE / LEAF_BITS < LEAVES_MAX ? N_LIVE / LEAF_BITS : LEAVES_MAX;
+  localparam int unsigned K_LIVE = N_LIVE < K_MAX_DL ? N_LIVE : K_MAX_DL;
+  localparam int unsigned Q_W = LOG_N_MAX;
+  localparam int unsigned STEP_W = $clog2(N_LIVE / LANES_Q);
   localparam int unsigned CRC_STEPS = (CRC_IL_LEN + LANES_Q - 1) / LANES_Q;
   localparam int unsigned CRC_STEP_W = $clog2(CRC_STEPS);
-  localparam int unsigned TABLE_W = $bits(cons_tables_t);
   localparam int unsigned WEIGHT_W = $clog2(Q_W + 1);
   localparam int unsigned BLOCK_W = SUBBLOCK_W;
+
+  // Tables of the codes up to N_LIVE. K never exceeds N, so the CRC order needs at most N_LIVE entries.
+  typedef struct packed {
+    logic [N_LIVE-1:0]           frozen;
+    logic [N_LIVE-1:0]           pc;
+    logic [LEAVES_LIVE-1:0][1:0] leaf_class;
+    logic [K_LIVE-1:0][K_W-1:0]  crc_idx;
+  } live_tables_t;
+
+  localparam int unsigned TABLE_W = $bits(live_tables_t);
+
+  // Reliability sequence of the codes up to N_LIVE, Q_0 least reliable
+  function automatic logic [N_LIVE-1:0][Q_W-1:0] reliability_live();
+    logic        [N_LIVE-1:0][Q_W-1:0] order;
+    int unsigned                       kept;
+    kept = 0;
+    for (int i = 0; i < RELIABILITY_LEN; i++) begin
+      if (32'(RELIABILITY_Q[i]) < N_LIVE) begin
+        order[kept] = Q_W'(RELIABILITY_Q[i]);
+        kept++;
+      end
+    end
+    return order;
+  endfunction
+
+  localparam logic [N_LIVE-1:0][Q_W-1:0] RELIABILITY_LIVE = reliability_live();
 
   // Inverse of the sub-block permutation
   function automatic logic [SUBBLOCK_LEN-1:0][BLOCK_W-1:0] subblock_inverse();
@@ -60,6 +90,20 @@ module kal_cons
     for (int j = 0; j < K_MAX_DL; j++) order[j] = K_W'(j);
     return order;
   endfunction
+
+  localparam logic [K_MAX_DL-1:0][K_W-1:0] CRC_IDENTITY = crc_identity();
+
+  // Entries past the live ones read as a full-size build leaves them, since no code reaches them.
+  function automatic cons_tables_t tables_above_live();
+    cons_tables_t tables;
+    tables.frozen  = '1;
+    tables.pc      = '0;
+    tables.crc_idx = CRC_IDENTITY;
+    for (int q = 0; q < LEAVES_MAX; q++) tables.leaf_class[q] = LEAF_FROZEN;
+    return tables;
+  endfunction
+
+  localparam cons_tables_t TABLES_ABOVE_LIVE = tables_above_live();
 
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
@@ -125,12 +169,12 @@ module kal_cons
       logic [BLOCK_W-1:0] block;
       logic [    Q_W-1:0] offset_mask;
       logic [    Q_W-1:0] deinterleaved;
-      q = RELIABILITY_Q[Q_W'(RELIABILITY_LEN-1-LANES_Q*step_r-m)];
+      q = RELIABILITY_LIVE[Q_W'(N_LIVE-1-LANES_Q*step_r-m)];
       block = BLOCK_W'(q >> block_shift_r);
       offset_mask = ~(Q_W'('1) << block_shift_r);
       deinterleaved = (Q_W'(SUBBLOCK_P_INV[block]) << block_shift_r) | (q & offset_mask);
       lane_q[m] = q;
-      lane_valid[m] = ({1'b0, q} < n_r) && (E_W'(deinterleaved) >= lo_bound_r) &&
+      lane_valid[m] = (N_W'(q) < n_r) && (E_W'(deinterleaved) >= lo_bound_r) &&
           (E_W'(deinterleaved) < hi_bound_r) && (E_W'(q) >= low_range_r);
     end
   end
@@ -244,32 +288,32 @@ module kal_cons
   logic         [1:0][TABLE_W-1:0] table_wr_data;
   logic         [1:0][TABLE_W-1:0] table_words;
   logic         [0:0][TABLE_W-1:0] table_rd_data;
-  cons_tables_t                    spare;
-  cons_tables_t                    spare_nxt;
+  live_tables_t                    spare;
+  live_tables_t                    spare_nxt;
   logic                            spare_sel;
 
   assign spare_sel = !cur_sel_r;
-  assign spare = cons_tables_t'(table_words[spare_sel]);
+  assign spare = live_tables_t'(table_words[spare_sel]);
 
-  logic [  N_MAX_UL-1:0]          info_clear;
-  logic [  N_MAX_UL-1:0]          pc_set;
-  logic [  N_MAX_UL-1:0]          fixed_frozen;
-  logic [  N_MAX_UL-1:0]          fixed_pc;
-  logic [LEAVES_MAX-1:0][    1:0] fixed_class;
-  logic [  K_MAX_DL-1:0][K_W-1:0] walk_crc_idx;
+  logic [     N_LIVE-1:0]          info_clear;
+  logic [     N_LIVE-1:0]          pc_set;
+  logic [     N_LIVE-1:0]          fixed_frozen;
+  logic [     N_LIVE-1:0]          fixed_pc;
+  logic [LEAVES_LIVE-1:0][    1:0] fixed_class;
+  logic [     K_LIVE-1:0][K_W-1:0] walk_crc_idx;
 
   always_comb begin
     info_clear = '0;
     pc_set = '0;
     for (int m = 0; m < LANES_Q; m++) begin
-      info_clear = info_clear | (N_MAX_UL'(lane_info[m]) << lane_q_r[m]);
-      pc_set = pc_set | (N_MAX_UL'(lane_pc[m]) << lane_q_r[m]);
+      info_clear = info_clear | (N_LIVE'(lane_info[m]) << lane_q_r[m]);
+      pc_set = pc_set | (N_LIVE'(lane_pc[m]) << lane_q_r[m]);
     end
   end
 
   always_comb begin
     walk_crc_idx = spare.crc_idx;
-    for (int j = 0; j < K_MAX_DL; j++) begin
+    for (int j = 0; j < K_LIVE; j++) begin
       for (int m = 0; m < LANES_Q; m++) begin
         if (crc_keep_r[m] && crc_pos[m] == K_W'(j)) walk_crc_idx[j] = crc_value_r[m];
       end
@@ -284,7 +328,7 @@ module kal_cons
       fixed_frozen[best_q_r] = 1'b1;
       fixed_pc[best_q_r] = 1'b1;
     end
-    for (int q = 0; q < LEAVES_MAX; q++) begin
+    for (int q = 0; q < LEAVES_LIVE; q++) begin
       fixed_class[q] = LEAF_MIXED;
       if (fixed_frozen[LEAF_BITS*q+:LEAF_BITS] == '1) fixed_class[q] = LEAF_FROZEN;
       if (fixed_frozen[LEAF_BITS*q+:LEAF_BITS] == '0) fixed_class[q] = LEAF_INFO;
@@ -300,7 +344,7 @@ module kal_cons
       spare_nxt.frozen = '1;
       spare_nxt.pc = '0;
       spare_nxt.leaf_class = '0;
-      spare_nxt.crc_idx = crc_identity();
+      spare_nxt.crc_idx = CRC_IDENTITY[K_LIVE-1:0];
     end
     if (state_r == ST_FINISH) begin
       spare_nxt.frozen = fixed_frozen;
@@ -330,7 +374,15 @@ module kal_cons
       .o_words  (table_words)
   );
 
-  assign o_tables = cons_tables_t'(table_rd_data[0]);
+  always_comb begin
+    live_tables_t current;
+    current                              = live_tables_t'(table_rd_data[0]);
+    o_tables                             = TABLES_ABOVE_LIVE;
+    o_tables.frozen[N_LIVE-1:0]          = current.frozen;
+    o_tables.pc[N_LIVE-1:0]              = current.pc;
+    o_tables.leaf_class[LEAVES_LIVE-1:0] = current.leaf_class;
+    o_tables.crc_idx[K_LIVE-1:0]         = current.crc_idx;
+  end
 
   // CONTROL
   state_e           state_nxt;
@@ -439,7 +491,8 @@ module kal_cons
   assert property (@(posedge clk) disable iff (!rst_n) i_build |-> !o_busy);
   assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> !o_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_build |-> i_log2_n >= LOG_N_W'(LOG_N_MIN) && i_log2_n <= LOG_N_W'(LOG_N_MAX_UL));
+      i_build |-> i_log2_n >= LOG_N_W'(LOG_N_MIN) && i_log2_n <= LOG_N_W'(LOG_N_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) i_build |-> 32'(i_k) + 32'(i_n_pc) <= 32'(1) << i_log2_n);
   assert property (@(posedge clk) disable iff (!rst_n) i_build && i_crc_il |-> i_k <= N_W'(K_MAX_DL));
   assert property (@(posedge clk) disable iff (!rst_n) i_build |-> i_n_pc == 2'd0 || i_n_pc == 2'd3);
   assert property (@(posedge clk) disable iff (!rst_n) state_r == ST_FINISH |-> count_r >= target_r);

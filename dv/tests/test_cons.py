@@ -1,3 +1,4 @@
+import os
 import random
 
 import numpy as np
@@ -12,6 +13,8 @@ from py3gpp.nrRateMatchPolar import subblock_interleaving
 import kal_sim
 
 N_MAX = 1024
+LOG_N_MAX_UL = 10
+LOG_N_MAX = int(os.environ.get("CONS_LOG_N_MAX", LOG_N_MAX_UL))  # size of the build under test
 LEAVES_MAX = 128
 K_MAX_DL = 164
 K_W = 8
@@ -138,6 +141,7 @@ def all_cases():
     cases.append(dict(k=56, e=864, log2_n=9, n_pc=0, n_pc_wm=0, crc_il=1))
     # single information leaf at N=32
     cases += [dict(k=k, e=32, log2_n=5, n_pc=0, n_pc_wm=0, crc_il=0) for k in range(1, 5)]
+    cases = [c for c in cases if c["log2_n"] <= LOG_N_MAX]
     return [c for c in cases if construct(c["k"], c["e"], 1 << c["log2_n"], c["n_pc"], c["n_pc_wm"]) is not None]
 
 
@@ -224,6 +228,10 @@ def check_tables(tables, case):
         assert tables["class"][:n // 4] == leaf_classes(frozen), f"{label}: leaf classes"
     if k <= K_MAX_DL:
         assert tables["crc"][:k] == crc_order(k, case["crc_il"]), f"{label}: CRC-chain index"
+    # Entries past N and past K hold what setup wrote, at every build size.
+    assert all(tables["frozen"][n:]) and not any(tables["pc"][n:]), f"{label}: masks past N"
+    assert all(c == LEAF_FROZEN for c in tables["class"][n // 4:]), f"{label}: leaf classes past N"
+    assert tables["crc"][k:] == list(range(k, K_MAX_DL)), f"{label}: CRC-chain index past K"
 
 
 @cocotb.test()
@@ -235,12 +243,12 @@ async def construction_matches_reference(dut):
     worst = 0
     for case in cases:
         cycles = await build(dut, case)
-        worst = max(worst, cycles) if case["log2_n"] == 10 else worst
+        worst = max(worst, cycles) if case["log2_n"] == LOG_N_MAX else worst
         await swap(dut)
         check_tables(split_tables(int(dut.o_tables.value)), case)
         kind = rate_matching(case) + ("/pc" if case["n_pc"] else "")
         kinds[kind] = kinds.get(kind, 0) + 1
-    dut._log.info(f"{len(cases)} constructions {kinds}, longest build at N=1024 {worst} cycles")
+    dut._log.info(f"{len(cases)} constructions {kinds}, longest build at N={1 << LOG_N_MAX} {worst} cycles")
     for kind in ["repeat", "puncture", "shorten", "repeat/pc", "puncture/pc", "shorten/pc"]:
         assert kinds.get(kind, 0) > 0, f"no {kind} case"
     assert 0 < worst <= BUILD_CYCLES_MAX
@@ -252,7 +260,7 @@ async def repetition_matches_py3gpp_ranking(dut):
     await start(dut)
     rng = random.Random(0x5EED)
     for _ in range(24):
-        log2_n = rng.randrange(5, 11)
+        log2_n = rng.randrange(5, LOG_N_MAX + 1)
         n = 1 << log2_n
         k = rng.randrange(1, min(n, K_MAX_DL) + 1)
         await build(dut, dict(k=k, e=n + rng.randrange(0, 3 * n), log2_n=log2_n, n_pc=0, n_pc_wm=0, crc_il=0))
@@ -314,8 +322,19 @@ async def swap_and_build_in_one_cycle(dut):
 # RUNNER
 
 
-def test_cons():
-    kal_sim.run("kal_cons", "kal_cons", "test_cons", filelists=("kal_cons",))
+@pytest.mark.parametrize("log_n_max", [LOG_N_MAX_UL, 8])
+def test_cons(log_n_max):
+    """The reduced build runs the two reference comparisons on the codes it holds."""
+    full = log_n_max == LOG_N_MAX_UL
+    kal_sim.run(
+        "kal_cons" if full else f"kal_cons_n{log_n_max}",
+        "kal_cons",
+        "test_cons",
+        filelists=("kal_cons",),
+        parameters={"LOG_N_MAX": log_n_max},
+        test_filter=None if full else "construction_matches_reference|repetition_matches_py3gpp_ranking",
+        extra_env={"CONS_LOG_N_MAX": str(log_n_max)},
+    )
 
 
 @pytest.mark.parametrize("k,e,log2_n", [(64, 864, 9), (164, 200, 8), (25, 30, 5)])
