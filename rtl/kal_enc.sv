@@ -2,7 +2,9 @@
 module kal_enc
   import kal_pkg::*;
   import kal_enc_pkg::*;
-(
+#(
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_UL
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  i_uci_start,
@@ -34,6 +36,8 @@ module kal_enc
     output logic                  m_axis_uci_tvalid,
     input  logic                  m_axis_uci_tready
 );
+
+  localparam int unsigned N_LIVE = 1 << LOG_N_MAX;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -73,7 +77,7 @@ module kal_enc
   logic [WINDOW_COUNT_W-1:0] stream_count;
   logic                      take;
   logic [ PLACE_COUNT_W-1:0] take_bits;
-  logic [      N_MAX_UL-1:0] codeword;
+  logic [        N_LIVE-1:0] codeword;
   logic                      wr_en;
   logic [    OUT_ADDR_W-1:0] wr_addr;
   logic [    OUT_WORD_W-1:0] wr_data;
@@ -176,14 +180,16 @@ module kal_enc
   );
 
   // POLAR CODE
-  kal_enc_polar u_polar (
+  kal_enc_polar #(
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_polar (
       .clk           (clk),
       .rst_n         (rst_n),
       .i_start       (place_start),
       .i_abort       (abort),
       .i_log2_n      (log2_n_r),
-      .i_frozen      (i_cons_tables.frozen),
-      .i_pc          (i_cons_tables.pc),
+      .i_frozen      (i_cons_tables.frozen[N_LIVE-1:0]),
+      .i_pc          (i_cons_tables.pc[N_LIVE-1:0]),
       .i_stream_bits (stream_bits),
       .i_stream_count(stream_count),
       .o_take        (take),
@@ -193,7 +199,9 @@ module kal_enc
   );
 
   // RATE MATCHING
-  kal_enc_rm u_rm (
+  kal_enc_rm #(
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_rm (
       .clk      (clk),
       .rst_n    (rst_n),
       .i_start  (start),
@@ -230,15 +238,20 @@ module kal_enc
   assign o_uci_idle   = state_r == ST_IDLE && !out_active;
   assign o_uci_active = out_active;
 
-  // Only the frozen and PC masks of the construction tables are used for UCI.
+  // Only the frozen and PC masks are used for UCI, and only up to N_LIVE.
   logic unused_tables;
   assign unused_tables = ^{i_cons_tables.leaf_class, i_cons_tables.crc_idx};
+
+  if (N_LIVE < N_MAX_UL) begin : g_unused_masks
+    logic unused_masks;
+    assign unused_masks = ^{i_cons_tables.frozen[N_MAX_UL-1:N_LIVE], i_cons_tables.pc[N_MAX_UL-1:N_LIVE]};
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) i_uci_start |-> o_uci_idle);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   i_uci_start |-> i_uci_a >= 12 && i_uci_a < 1013 && 32'(i_uci_e) <= E_MAX_UL &&
+                   i_uci_start |-> i_uci_a >= 12 && i_uci_a < 1013 && 32'(i_uci_e) <= E_MAX_UL && 32'(i_uci_log2_n) <= LOG_N_MAX &&
                    32'(i_uci_e) >= 32'(k_in) + (short_crc ? N_PC_UCI : 0));
   assert property (@(posedge clk) disable iff (!rst_n) o_cons_build |-> !i_cons_busy);
   assert property (@(posedge clk) disable iff (!rst_n) o_uci_done |-> state_r == ST_MATCH);

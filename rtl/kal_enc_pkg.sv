@@ -19,11 +19,8 @@ package kal_enc_pkg;
   // PLACEMENT
   localparam int unsigned PLACE_BITS = 32;  // u positions per cycle
   localparam int unsigned PLACE_COUNT_W = $clog2(PLACE_BITS + 1);
-  localparam int unsigned PLACE_CHUNKS = N_MAX_UL / PLACE_BITS;
-  localparam int unsigned PLACE_CHUNK_W = $clog2(PLACE_CHUNKS);
   localparam int unsigned WINDOW_BITS = PLACE_BITS + PAY_WORD_W;
   localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOW_BITS + 1);
-  localparam int unsigned U_IDX_W = $clog2(N_MAX_UL);
   localparam int unsigned SUBBLOCK_LOG2 = 5;
 
   // RATE MATCHING

@@ -2,23 +2,28 @@
 module kal_enc_polar
   import kal_pkg::*;
   import kal_enc_pkg::*;
-(
+#(
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_UL
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      i_start,         // construction tables are current
     input  logic                      i_abort,
     input  logic [       LOG_N_W-1:0] i_log2_n,        // held for the whole job
-    input  logic [      N_MAX_UL-1:0] i_frozen,        // PC bits included
-    input  logic [      N_MAX_UL-1:0] i_pc,
+    input  logic [(1<<LOG_N_MAX)-1:0] i_frozen,        // PC bits included
+    input  logic [(1<<LOG_N_MAX)-1:0] i_pc,
     input  logic [    PLACE_BITS-1:0] i_stream_bits,
     input  logic [WINDOW_COUNT_W-1:0] i_stream_count,
     output logic                      o_take,
     output logic [ PLACE_COUNT_W-1:0] o_take_bits,
     output logic                      o_done,          // o_x holds the codeword
-    output logic [      N_MAX_UL-1:0] o_x
+    output logic [(1<<LOG_N_MAX)-1:0] o_x
 );
 
-  localparam int unsigned STAGE_COUNT_W = $clog2(LOG_N_MAX_UL);
+  localparam int unsigned N_LIVE = 1 << LOG_N_MAX;
+  localparam int unsigned PLACE_CHUNKS = N_LIVE / PLACE_BITS;
+  localparam int unsigned PLACE_CHUNK_W = $clog2(PLACE_CHUNKS);
+  localparam int unsigned STAGE_COUNT_W = $clog2(LOG_N_MAX);
 
   typedef enum logic [1:0] {
     PHASE_IDLE,
@@ -37,7 +42,7 @@ module kal_enc_polar
   logic   [   PLACE_BITS-1:0][PLACE_COUNT_W-2:0] prefix_r;  // info bits below each position
   logic   [    PC_PERIOD-1:0]                    parity_r;  // entry j: class of chunk start + j
   logic   [STAGE_COUNT_W-1:0]                    stage_r;
-  logic   [     N_MAX_UL-1:0]                    u_r;
+  logic   [       N_LIVE-1:0]                    u_r;
   logic                                          done_r;
 
   assign chunks = (PLACE_CHUNK_W + 1)'(1) << (i_log2_n - LOG_N_W'(SUBBLOCK_LOG2));
@@ -149,21 +154,21 @@ module kal_enc_polar
 
   // U REGISTER AND BUTTERFLY
   // Stage s adds u[i + 2^s] into u[i] for every i with bit s clear, giving x = u G_N without bit reversal.
-  function automatic logic [LOG_N_MAX_UL-1:0][N_MAX_UL-1:0] stage_masks();
-    logic [LOG_N_MAX_UL-1:0][N_MAX_UL-1:0] masks;
-    for (int s = 0; s < LOG_N_MAX_UL; s++) begin
-      for (int i = 0; i < N_MAX_UL; i++) masks[s][i] = ((i >> s) & 1) == 0;
+  function automatic logic [LOG_N_MAX-1:0][N_LIVE-1:0] stage_masks();
+    logic [LOG_N_MAX-1:0][N_LIVE-1:0] masks;
+    for (int s = 0; s < LOG_N_MAX; s++) begin
+      for (int i = 0; i < N_LIVE; i++) masks[s][i] = ((i >> s) & 1) == 0;
     end
     return masks;
   endfunction
 
-  localparam logic [LOG_N_MAX_UL-1:0][N_MAX_UL-1:0] STAGE_MASK = stage_masks();
+  localparam logic [LOG_N_MAX-1:0][N_LIVE-1:0] STAGE_MASK = stage_masks();
 
-  logic [N_MAX_UL-1:0] butterfly;
+  logic [N_LIVE-1:0] butterfly;
 
   always_comb begin
     butterfly = u_r;
-    for (int s = 0; s < LOG_N_MAX_UL; s++) begin
+    for (int s = 0; s < LOG_N_MAX; s++) begin
       if (stage_r == STAGE_COUNT_W'(s)) butterfly = u_r ^ ((u_r >> (1 << s)) & STAGE_MASK[s]);
     end
   end
@@ -185,7 +190,12 @@ module kal_enc_polar
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> 32'(i_log2_n) >= LOG_N_MIN && 32'(i_log2_n) <= LOG_N_MAX_UL);
+  initial begin
+    assert (LOG_N_MAX > SUBBLOCK_LOG2 && LOG_N_MAX <= LOG_N_MAX_UL)
+    else $fatal(1, "kal_enc_polar: LOG_N_MAX out of range");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> 32'(i_log2_n) >= LOG_N_MIN && 32'(i_log2_n) <= LOG_N_MAX);
   assert property (@(posedge clk) disable iff (!rst_n) take |-> (PLACE_CHUNK_W + 1)'(mask_chunk_r) < chunks);
   assert property (@(posedge clk) disable iff (!rst_n) load |->
                    fetch_info_r == ~i_frozen[load_chunk_r[PLACE_CHUNK_W-1:0]*PLACE_BITS+:PLACE_BITS] &&

@@ -3,22 +3,25 @@ module kal_enc_rm
   import kal_pkg::*;
   import kal_tables_pkg::*;
   import kal_enc_pkg::*;
-(
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      i_start,    // job start, sizes the triangle
-    input  logic                      i_abort,
-    input  logic     [       E_W-1:0] i_e,        // held for the whole job
-    input  logic     [   LOG_N_W-1:0] i_log2_n,
-    input  rm_mode_e                  i_rm_mode,
-    input  logic                      i_go,       // i_x holds the codeword
-    input  logic     [  N_MAX_UL-1:0] i_x,
-    output logic                      o_wr_en,
-    output logic     [OUT_ADDR_W-1:0] o_wr_addr,
-    output logic     [OUT_WORD_W-1:0] o_wr_data,
-    output logic                      o_done      // with the last buffer write
+#(
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_UL
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          i_start,    // job start, sizes the triangle
+    input  logic                          i_abort,
+    input  logic     [           E_W-1:0] i_e,        // held for the whole job
+    input  logic     [       LOG_N_W-1:0] i_log2_n,
+    input  rm_mode_e                      i_rm_mode,
+    input  logic                          i_go,       // i_x holds the codeword
+    input  logic     [(1<<LOG_N_MAX)-1:0] i_x,
+    output logic                          o_wr_en,
+    output logic     [    OUT_ADDR_W-1:0] o_wr_addr,
+    output logic     [    OUT_WORD_W-1:0] o_wr_data,
+    output logic                          o_done      // with the last buffer write
 );
 
+  localparam int unsigned U_IDX_W = LOG_N_MAX;
   localparam int unsigned K_IDX_W = E_W;
   localparam int unsigned FILL_W = OUT_BIT_W;
 

@@ -2,7 +2,9 @@
 module kal_enc_tb
   import kal_pkg::*;
   import kal_enc_pkg::*;
-(
+#(
+    parameter int unsigned LOG_N_MAX = LOG_N_MAX_UL
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,7 +53,9 @@ module kal_enc_tb
   logic                       cons_built;
   cons_tables_t               cons_tables;
 
-  kal_cons u_cons (
+  kal_cons #(
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_cons (
       .clk      (clk),
       .rst_n    (rst_n),
       .i_build  (o_cons_build),
@@ -68,7 +72,9 @@ module kal_enc_tb
   );
 
   // ENCODER
-  kal_enc u_enc (
+  kal_enc #(
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_enc (
       .clk              (clk),
       .rst_n            (rst_n),
       .i_uci_start      (i_uci_start),

@@ -2,6 +2,7 @@ import os
 import random
 
 import numpy as np
+import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -19,6 +20,7 @@ PAY_WORDS = 32
 OUT_WORD_BITS = 32
 E_MAX = 8192
 N_MAX_LOG2 = 10
+LOG_N_MAX = int(os.environ.get("ENC_LOG_N_MAX", N_MAX_LOG2))  # size of the build under test
 JOB_TIMEOUT = 4000
 
 
@@ -37,7 +39,9 @@ def valid_case(a, e, n):
         return False
     if not k + n_pc <= e <= E_MAX:
         return False
-    return n == 0 or (32 <= n <= 1024 and n >= k + n_pc)
+    if n and not (32 <= n <= 1024 and n >= k + n_pc):
+        return False
+    return code_length(a, e, n) <= 1 << LOG_N_MAX
 
 
 def code_length(a, e, n):
@@ -214,7 +218,7 @@ async def directed_sizes(dut):
         lengths.add(resolved)
         dut._log.info("A=%d E=%d N=%d %s: %d cycles to buffered", a, e, resolved, rm_class(a, e, resolved), cycles)
     assert classes == {"repetition", "puncturing", "shortening"}
-    assert lengths == {32, 64, 128, 256, 512, 1024}
+    assert lengths == {1 << m for m in range(5, LOG_N_MAX + 1)}
     assert bench.beats_in_reset == 0
 
 
@@ -473,7 +477,13 @@ def test_model_matches_py3gpp():
 # RUNNER
 
 
-def test_enc():
-    kal_sim.run("kal_enc_tb", "kal_enc_tb", "test_enc",
+@pytest.mark.parametrize("log_n_max", [N_MAX_LOG2, 9])
+def test_enc(log_n_max):
+    """The reduced build runs the size, PC and random jobs whose code fits it."""
+    full = log_n_max == N_MAX_LOG2
+    kal_sim.run("kal_enc_tb" if full else f"kal_enc_tb_n{log_n_max}", "kal_enc_tb", "test_enc",
                 filelists=("kal_cons", "kal_enc"),
-                sources=(kal_sim.REPO / "dv" / "tb" / "kal_enc_tb.sv",))
+                sources=(kal_sim.REPO / "dv" / "tb" / "kal_enc_tb.sv",),
+                parameters={"LOG_N_MAX": log_n_max},
+                test_filter=None if full else "directed_sizes|pc_bits|random_jobs",
+                extra_env={"ENC_LOG_N_MAX": str(log_n_max)})
