@@ -322,7 +322,7 @@ async def swap_and_build_in_one_cycle(dut):
 # RUNNER
 
 
-@pytest.mark.parametrize("log_n_max", [LOG_N_MAX_UL, 8])
+@pytest.mark.parametrize("log_n_max", [LOG_N_MAX_UL, 7])
 def test_cons(log_n_max):
     """The reduced build runs the two reference comparisons on the codes it holds."""
     full = log_n_max == LOG_N_MAX_UL
