@@ -488,6 +488,11 @@ module kal_cons
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (LOG_N_MAX >= LOG_N_MIN && LOG_N_MAX <= LOG_N_MAX_UL)
+    else $fatal(1, "kal_cons: LOG_N_MAX out of range");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) i_build |-> !o_busy);
   assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> !o_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
