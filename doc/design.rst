@@ -563,6 +563,16 @@ Unit synthesis at the slow corner (1.08 V, 125 C) gives kal_dec 3,300 cells with
 and kal_cons 88,700 cells with 2.3 ns of slack. Most of kal_cons is the 2 x 3,616-bit table buffer with its
 read-modify-write logic.
 
+The parameter LOG_N_MAX (5 to 10, default 10) sets the largest code length that kal_cons builds, and kal_top uses
+the default. A reduced build keeps the frozen and PC masks of 2^LOG_N_MAX positions, the leaf classes of the first
+2^LOG_N_MAX / 4 leaves (at most 128) and min(164, 2^LOG_N_MAX) CRC-chain entries, and walks only the reliability
+sequence below 2^LOG_N_MAX, in 2^LOG_N_MAX / 8 steps. The entries above read as the constants that a full-size build
+leaves there (frozen, no PC bit, frozen leaf, identity CRC order), so ``o_tables`` keeps the width of cons_tables_t
+and a reduced build gives the same tables for every code it can hold. At LOG_N_MAX = 7 kal_cons has 36,034 cells
+with +2.98 ns of setup slack (``make synth-unit TOP=kal_cons PARAMS="LOG_N_MAX=7"``). At the default it maps to
+89,725 cells with the same 7,651 flops, and an equivalence run against the build without the parameter did not
+finish, so the two are equal only as far as the unit and top-level tests show.
+
 .. list-table::
    :header-rows: 1
 
@@ -1505,3 +1515,13 @@ at 96 MHz, the worst setup slack is +1.26 ns, on the 32-bit CRC step of
 kal_enc_crc (29 logic levels). The mask stage has +5.5 ns and the fetch stage
 +3.0 ns. The hold paths from the packer into the buffer macro inputs fail by
 0.74 ns before layout and are left to hold repair in layout.
+
+The parameter LOG_N_MAX of kal_enc (6 to 10, default 10) sets the largest
+code length it encodes. It sizes the u register and the butterfly, the chunk
+select of the mask fetch (2^LOG_N_MAX / 32 chunks) and the 2^LOG_N_MAX-to-1
+codeword select of each of the 16 rate-matching lanes. kal_enc_crc,
+kal_enc_out and the ports of kal_enc keep their size, and an assertion flags a
+job with log2 N above LOG_N_MAX. At LOG_N_MAX = 9 kal_enc has 27,858 cells with
++0.79 ns of setup slack on the CRC step, which ABC maps in 33 levels there
+(``make synth-unit TOP=kal_enc PARAMS="LOG_N_MAX=9"``). A Yosys equivalence
+run proved the default build equal to the one without the parameter.

@@ -545,7 +545,10 @@ The uncut core reached depth 64 in abc bmc3 before a 600 s time-out, which is
 one longest attempt from reset but not the watchdog bound, so it is not part of
 the proof.
 
-The reduced builds of the layout are tested too. ``test_rrec_reduced`` runs
+The reduced builds of the layout are tested too. ``test_cons.py`` runs a
+kal_cons build with LOG_N_MAX = 7 against the reference, and ``test_enc.py``
+runs the size, PC and random jobs on a build with LOG_N_MAX = 9, each limited
+to the codes that fit. ``test_rrec_reduced`` runs
 repetition, puncturing, shortening and the random codes at LOG_N_MAX = 8, and
 ``test_srch_reduced`` runs the full hit list (12 hits), both nested
 deduplication cases, the short packet, the abort and the deadline during a

@@ -17,6 +17,8 @@ PNR_PARAMS_kal_sort ?= L 4
 PNR_PARAMS_kal_list ?= L 4 LOG_N_MAX 8
 PNR_PARAMS_kal_srch ?= ATTEMPTS 12
 PNR_PARAMS_kal_rrec ?= LOG_N_MAX 8
+PNR_PARAMS_kal_cons ?= LOG_N_MAX 7
+PNR_PARAMS_kal_enc ?= LOG_N_MAX 9
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
 
 # SRAM MACROS
