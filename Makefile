@@ -116,3 +116,4 @@ include syn/unit.mk
 include syn/synth.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include dv/gls/gls.mk
