@@ -16,6 +16,8 @@ yosys read_verilog $netlist
 yosys hierarchy -check -top $top
 yosys flatten
 yosys opt_clean -purge
+# Single-bit nets keep Verilator from seeing false loops through a bus
+yosys splitnets
 yosys check -assert
 yosys tee -o $out.stat stat
 yosys write_verilog -noattr $out

@@ -214,26 +214,27 @@ module kal_gls_reset_tb;
 
   task automatic fail(string message);
     failures++;
-    if (failures <= 40) $display("FAIL at %0t ns: %s", $time, message);
+    if (failures <= 40) $display("FAIL at %0t: %s", $time, message);
   endtask
 
   always @(posedge clk) if (!rst_n) edges_in_reset++;
 
   // The reset is synchronous, so the outputs are checked from the first edge with rst_n low.
+  // Each bit is copied out first, because Icarus applies $isunknown to the whole vector of a variable bit-select.
   always @(negedge clk) begin
+    logic control;
+
     if (monitor_on && !rst_n && edges_in_reset > 0) begin
       reset_checks++;
       for (int i = 0; i < CONTROL_OUTPUTS; i++) begin
-        if (controls[CONTROL_OUTPUTS-1-i] !== 1'b0) begin
-          fail($sformatf("%s is %b in reset", control_name(i), controls[CONTROL_OUTPUTS-1-i]));
-        end
+        control = controls[CONTROL_OUTPUTS-1-i];
+        if (control !== 1'b0) fail($sformatf("%s is %b in reset", control_name(i), control));
       end
     end else if (monitor_on && rst_n) begin
       run_checks++;
       for (int i = 0; i < CONTROL_OUTPUTS; i++) begin
-        if ($isunknown(controls[CONTROL_OUTPUTS-1-i])) begin
-          fail($sformatf("%s is %b after reset", control_name(i), controls[CONTROL_OUTPUTS-1-i]));
-        end
+        control = controls[CONTROL_OUTPUTS-1-i];
+        if (control !== 1'b0 && control !== 1'b1) fail($sformatf("%s is %b after reset", control_name(i), control));
       end
     end
   end
@@ -283,6 +284,7 @@ module kal_gls_reset_tb;
   // STIMULUS
   // Valids that AXI requires low in reset are driven low, and every other input is X until reset ends.
   initial begin
+    $timeformat(-9, 0, " ns", 0);
     rst_n             = 1'b0;
     s_axil_awaddr     = 'x;
     s_axil_awprot     = 'x;
