@@ -10,8 +10,5 @@ public_flat_rw -module "kal_top" -var "m_axis_uci_*"
 public_flat_rw -module "kal_top" -var "i_slot_tick"
 public_flat_rw -module "kal_top" -var "o_irq"
 
-// Yosys writes the flat netlist with unused cell outputs and bits of split buses.
-lint_off -file "*/build/gls/*"
-
 // The two-port macro model writes its array from both port clocks, as the macro does.
 lint_off -rule MULTIDRIVEN -file "*/dv/sim_models/*"
