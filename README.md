@@ -39,13 +39,17 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-`make ci` runs `lint` (format check, Verilator `-Wall` and slang on every file list in `rtl/`), `elab` (Yosys with
-`read_slang`, failing on a latch, combinational loop, undriven or multiply driven net), `test` (cocotb on Verilator
-through pytest), `coverage`, `formal` and `mutants`. `.ci/run` installs the pinned Python packages of
-`dv/requirements.txt` into a virtual environment. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
-Verible must be on `PATH`. The targets `accuracy` and `false-detection` run the statistical measurements on the model,
-and `synth-unit TOP=<unit>` synthesizes one unit against the slow-corner library of the PDK. None of these three runs
-in CI.
+`make ci` runs the tests once, on coverage builds (cocotb on Verilator through pytest), and checks the merged coverage
+of that run (`coverage`). Beside it, at a lower priority, it runs `lint` (format check, Verilator `-Wall` and slang on
+every file list in `rtl/`), `elab` (Yosys with `read_slang`, failing on a latch, combinational loop, undriven or
+multiply driven net), `formal` and `mutants`, and it fails when any of them fails. `make test` runs the same tests on
+plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
+ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
+
+Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
+(with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
+`synth` does the same for the whole block, `pnr` lays out every unit with OpenROAD-flow-scripts (`FLOW_HOME` names
+its flow directory, `UNIT=<unit>` runs one), and `gls` runs the gate-level checks on the netlist of `synth`.
 
 | Folder | Content |
 |---|---|
@@ -53,6 +57,7 @@ in CI.
 | `dv/model/` | bit-exact reference model `kal_model` and the floating-point CA-SCL peer |
 | `dv/tests/` | unit and top-level tests; `dv/tb/` test harness tops; `dv/sim_models/` our models of the SRAM macros |
 | `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage points and exclusions, and the table of deliberate test bugs |
+| `dv/gls/` | gate-level reset testbench and netlist runners |
 | `doc/` | specification, design, verification plan and design review |
 | `syn/` | synthesis and layout scripts |
 | `include/` | register header |
@@ -75,7 +80,7 @@ Every figure names the make target that measured it. The targets of the requirem
 | 48 attempts, from the slot's last LLR beat to the first result beat | 31,407 cycles | 67,200 | `test` |
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
-| False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 49,998 | 1 in 50,000 | `false-detection` |
+| False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
 | RTL line and branch coverage, 46 cover points all hit | 99.2% / 98.8% | 90% | `coverage` |
 | Mutants killed (31 rows, one waived as equivalent) | 30 | all but two waived | `mutants` |
 
@@ -84,8 +89,13 @@ false-detection run draws its near-RNTI attempts from RNTIs that differ from a l
 
 `make formal` proves with SymbiYosys, at N=32 and L=4, that after every leaf kal_list holds exactly min(L, distinct
 prefixes) active paths with distinct decision vectors, that every pointer of an active path names a row an ancestor
-wrote, and that the best metric is 0 (k-induction, so for every depth). For kal_jobq it checks, bounded to 22
-cycles, that every consumer step carries exactly one result or one logged fetch error.
+wrote, and that the best metric is 0 (k-induction, so for every depth). For kal_jobq, with rings of four entries and
+the engine and AXI4 peer abstracted with bounded delays, it proves by k-induction that every consumer step carries
+exactly one result or one logged fetch error, that results and descriptors are neither lost nor doubled, that a
+waiting job ended by an abort gets its result, and that a job at the head retires within 267 cycles (high ring) or
+284 cycles (low ring, counted from the last high-ring fetch). For kal_core at N=32 and L=4, with kal_list's outcome
+cut to free values, it proves by k-induction that every attempt ends within 82 cycles and never by its watchdog (bound
+142), and that an abort ends it within two cycles.
 
 Unit synthesis at the slow corner (1.08 V, 125 C) at 96 MHz, before placement and without wire load, after
 pre-placement buffering (`make synth-unit TOP=<unit>`):
@@ -106,32 +116,72 @@ pre-placement buffering (`make synth-unit TOP=<unit>`):
 | kal_core | 444,256 | +3.95 ns |
 | kal_top (`make synth`) | 762,570 | +0.76 ns |
 
+## Layout
+
+`make pnr` lays out every module of kal_top in exactly one run of the stock OpenROAD flow, from `syn/config.mk` and
+`syn/constraint.sdc` at 96 MHz with the slow (1.08 V, 125 C) and fast (1.32 V, -55 C) corners, and
+`syn/pnr_report.py` prints one line per unit (cells, area, DRC count, unrouted nets, worst setup and hold slack per
+corner). A unit over 40,000 cells at full size is laid out at a reduced size set by its top parameters, which keeps
+the same circuit with fewer paths, entries or code positions:
+
+| Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
+|---|---|---|---|
+| kal_tree | L=4, LOG_N_MAX=6 | not yet synthesized | 311,204 |
+| kal_sort | L=4 | not yet synthesized | 59,741 |
+| kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
+| kal_srch | ATTEMPTS=12 | 29,284 | 84,071 |
+| kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
+| kal_cons | LOG_N_MAX=7 | 36,034 | 88,665 |
+| kal_enc | LOG_N_MAX=9 | 27,858 | 44,026 |
+
+kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
+
+PNR_RESULTS
+
 ## Known issues
 
-- `make pnr` has not been run, so there is no routed layout, no fast-corner timing and no gate-level test of a
-  netlist. The slow-corner hold of the flops that drive the SRAM macro inputs is short by 0.60 to 0.74 ns before
-  clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`). This is left to hold repair in layout.
-  The layout configuration runs kal_tree at L=4, N=64 and kal_sort at L=4 because both exceed 40,000 cells.
+- Release 1.0 is not reached, because the layout and gate-level sign-off are not complete. PNR_STATUS The flops that
+  drive the SRAM macro inputs miss slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis
+  (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which is left to the flow's hold repair.
+- Detailed routing on this flow starts every unit with thousands of Metal2 spacing and short violations (5,865 after
+  the first iteration of kal_regs, 21,618 of kal_leaf), and each iteration takes tens of minutes on a loaded 8-core
+  machine, far slower than the expected 30,000 cells an hour. The cause has not been found.
+- The gate-level checks (`make gls`) have not completed. `make synth` wrote the 762,570-cell netlist and `make
+  gls-netlist` flattened it to 2.3 million gates in 12 minutes at 10.5 GB, but neither the Verilator build of that
+  netlist nor the Icarus compile with the PDK cell models finished beside the layout runs. No unit netlist has been
+  simulated either.
+- The construction request multiplexer that lets kal_srch and kal_enc share kal_cons sits in kal_top, so it is in no
+  layout run. Giving kal_cons two request ports would move it there.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
   hold by 0.74 ns into the SRAM macro inputs.
+- At its default size kal_cons now maps to 89,725 cells instead of 88,665 with the same 7,651 flops. An equivalence
+  run against the build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
+- A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because
+  kal_jobq accepts 48. Only an assertion checks it. Such builds are used for layout only.
+- A final low-ring job yields the result writer to every high-ring job that becomes final first, so a steady stream of
+  high-ring jobs that end at once (malformed or failed descriptors) while write responses are slow can delay a UCI
+  result and its CONSUMER step without bound. The kal_jobq proof bounds the low ring only from the last high-ring
+  fetch.
 - SHADOW_MARGIN trades accuracy against near-RNTI rejection. Near-RNTI DCIs whose RNTI differs from a listed one in a
-  single bit anywhere passed 2 times in 10,000 attempts at the reset value 16
-  (`python dv/stats.py false-detection --categories near-rnti --near-bits 0 --chunk 25`). A margin of 0 blocks them
-  all, and in runs of `dv/stats.py accuracy` with the margin scanned it cost about 0.3 dB at AL2 and 0.4 dB at AL8.
-- No top-level test applies AXI error responses, because the AXI memory model of the testbench cannot return them.
-  Descriptor, candidate-list, payload and result-write errors are tested on kal_jobq alone.
+  single bit anywhere passed 6 times in 50,000 attempts at the reset value 16 (`python dv/stats.py false-detection
+  --categories near-rnti --near-bits 0 --chunk 25 --attempts 50000`). A margin of 0 blocks them all, and in runs of
+  `dv/stats.py accuracy` with the margin scanned it cost about 0.3 dB at AL2 and 0.4 dB at AL8.
+- In 50,000 saturated-random attempts (`python dv/stats.py false-detection --attempts 300000`) one attempt passed, at
+  AL1 with A=15 and a metric of 184 against a gate of 216. That is at the target of one in 50,000. It is replayed with
+  `--replay saturated:36308` and the options that the run prints.
 - No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode
   carries CRC-24. The decoder-core testbench runs that case.
-- The top-level tests run one UCI job. UCI encoding over its range runs in the kal_enc unit test.
 - The prepare of the next attempt does not hide behind a decode shorter than itself. An AL1 attempt at N=64 decodes in
   129 cycles, and an AL16 prepare after it leaves the core idle for 142 cycles (`make test`, test_srch.py).
-- The kal_jobq proof is bounded at 22 cycles, which covers a descriptor fetch and a header-only result but not a whole
-  decode job. The cycle bound of every attempt is asserted in simulation and not proved.
-- The kal_list test runs on one fixed random-initialization seed, because Verilator evaluates clocked assertions at
-  time 0 on random inputs before reset can be driven.
 - In the decoder core's no-CRC test mode, a code at N=512 with more than about 120 non-frozen leaves would exceed the
   1,200-cycle watchdog bound. No top-level mode can start such an attempt.
-- `make ci` took 34 minutes through `.ci/run` on 8 cores, above the half hour that CI aims at. Most of it is the
-  second, coverage run of the tests and the mutant builds.
+- The 62-cycle longest attempt at N=32 is proved only to depth 160. The unbounded proof gives 82 cycles, and both hold
+  only at N=32 and L=4 with kal_list's outcome cut to free values. The uncut core reached depth 64 before a time-out.
+- The kal_jobq proof covers results that do not cross a 4 KB page, compares only the low four bits of the written tag,
+  and reaches one whole job of each kind per trace.
+- In `dv/tests/kal_sim.py` the seeds of one build run one after another in one pytest node, and only the last seed's
+  simulation log is kept. test_top.py::reset_cases leaves a stale read response in the register master's queue, which
+  is harmless because the test ends right after it.
+- CI_TIME
