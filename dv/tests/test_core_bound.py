@@ -77,8 +77,9 @@ async def reset(dut):
 async def run_attempts(dut, rng, count, start_on_done):
     """Random attempts with aborts and resets, each checked against the cycle bounds of the design.
 
-    With start_on_done, every start falls in the cycle of the previous o_done. Otherwise a start follows o_done by
-    one to three cycles, as kal_srch starts the core.
+    With start_on_done, every start falls in the cycle of the previous o_done, and every tenth attempt also aborts
+    in that cycle. Otherwise a start follows o_done by one to three cycles, as kal_srch starts the core. An abort
+    that does not fall in the cycle of the attempt's own end must end it as ABORTED.
     """
     statuses = {}
     longest = 0
@@ -88,6 +89,8 @@ async def run_attempts(dut, rng, count, start_on_done):
         dut.i_att.value = random_att(rng, k)
         dut.i_start.value = 1
         abort_at = rng.randint(0, 70) if rng.random() < 0.2 else None
+        if start_on_done and index % 10 == 5:
+            abort_at = 0
         reset_at = rng.randint(1, 60) if rng.random() < 0.03 else None
         abort_seen = None
         cycles = 0
@@ -95,8 +98,9 @@ async def run_attempts(dut, rng, count, start_on_done):
         while result is None:
             dut.i_chan_lo.value = random_llrs(rng)
             dut.i_chan_hi.value = random_llrs(rng)
-            dut.i_abort.value = int(abort_at is not None and abort_at <= cycles <= abort_at + rng.randint(0, 2))
-            if int(dut.i_abort.value) and abort_seen is None:
+            abort = int(abort_at is not None and abort_at <= cycles <= abort_at + rng.randint(0, 2))
+            dut.i_abort.value = abort
+            if abort and abort_seen is None:
                 abort_seen = cycles
             await FallingEdge(dut.clk)
             dut.i_start.value = 0
@@ -122,6 +126,8 @@ async def run_attempts(dut, rng, count, start_on_done):
         assert cycles <= LONGEST_N32, f"attempt {index}: {cycles} cycles"
         if abort_seen is not None:
             assert cycles - abort_seen <= ABORT_CYCLES, f"attempt {index}: abort took {cycles - abort_seen} cycles"
+            if cycles - abort_seen == ABORT_CYCLES:
+                assert status == ATT_ABORTED, f"attempt {index}: status {status} after an abort"
         if not start_on_done:
             for _ in range(rng.randint(1, 3)):
                 await FallingEdge(dut.clk)
