@@ -154,9 +154,17 @@ module kal_llr_norm
   assign o_idle = state_r == IDLE;
 
   // SUM SCAN
-  // One CCE sum per cycle is read from the flop array, then accumulated a cycle later.
+  // One CCE sum per cycle is read from the flop array, then accumulated a cycle later. The read address is a
+  // counter rather than cce_r plus the scan index, to keep the adder out of the flop array's read path.
+  logic [CCE_W-1:0] sum_cce_r;
+
   assign o_sum_bank = bank_r;
-  assign o_sum_cce = cce_r + CCE_W'(scan_index_r);
+  assign o_sum_cce  = sum_cce_r;
+
+  always_ff @(posedge clk) begin
+    if (state_r == IDLE && i_start) sum_cce_r <= i_cce;
+    else if (state_r == SCAN && scan_index_r != ncce_r) sum_cce_r <= sum_cce_r + 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || state_r != SCAN) begin
@@ -381,6 +389,7 @@ module kal_llr_norm
       && i_e != '0 && 32'(i_e) <= CCE_LLRS * 32'(i_ncce)
       && 32'(i_cce) + 32'(i_ncce) <= CCES_PER_BANK);
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) state_r == SCAN |-> o_sum_cce == cce_r + CCE_W'(scan_index_r));
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid_r && out_last_r |-> 32'(streamed_r) + LLRS_PER_BEAT == ((32'(e_r) + 7) / 8) * 8);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_r && out_last_r && (e_r % 8) != 0 |-> out_r[7] == '0);
