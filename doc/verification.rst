@@ -135,7 +135,10 @@ Only the hardest units have a testbench of their own. The harness tops
      - Random codes, attempt parameters, channel LLRs, aborts and resets
        against the watchdog bound, the longest attempt of 62 cycles and abort
        to ``o_done`` in two cycles, with the proof properties as concurrent
-       SVA. A start in the cycle of ``o_done``.
+       SVA. Starts in the cycle of ``o_done``, every tenth with an abort in
+       that cycle. The test takes each abort cycle from the value it drives,
+       because a read of an input in the cycle of its write returns the old
+       value under Verilator.
      - 0xB0D, 0xD0E
    * - test_srch.py
      - kal_srch_tb
@@ -727,6 +730,31 @@ is.
 
 In the last run every other row was killed by its test.
 
+Gate-level simulation
+---------------------
+
+``make gls`` checks the netlist of ``make synth`` and is kept out of CI
+because of its run time and memory. It has not completed yet (see the known
+issues of the README).
+
+- For Verilator, Yosys maps each standard cell back to plain gates and flops
+  from its Liberty function, then flattens the netlist and splits its buses.
+  The SRAM macros are simulated with our own models.
+- The top-level test ``dv/gls/test_gls_top.py`` runs one PDCCH job at list
+  size 8 with four candidates, whose attempts end HIT, NO_HIT, EARLY_STOP and
+  HIT, and checks it bit exact against the model with the top-level
+  scoreboard. It asserts that the expected result holds all three statuses.
+  On the RTL it passes, and it fails when one expected metric is raised by 1.
+- The reset check ``kal_gls_reset_tb`` runs on Icarus with the PDK cell
+  models and no specify blocks, starting from X. Inputs stay X during reset,
+  except the valids that AXI requires low. Every ready, valid and interrupt
+  output must be low from the first edge in reset and known on every cycle
+  after it, and an AXI4-Lite read in the first cycle after reset and a read of
+  every register word must return known data. The macro models' assertions
+  are rewritten as clocked immediate assertions for Icarus.
+- ``make gls-unit UNIT=<unit> TEST=<module>`` runs a unit netlist under that
+  unit's own cocotb tests, where they touch ports only.
+
 Not run in CI
 -------------
 
@@ -749,4 +777,7 @@ Not run in CI
        past the CI time budget.
    * - make pnr
      - The OpenROAD flow per block is a release step, not a landing step, and
+       needs the PDK.
+   * - make gls
+     - The flat netlist needs more than 10 GB and hours of simulation, and it
        needs the PDK.

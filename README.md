@@ -136,13 +136,30 @@ the same circuit with fewer paths, entries or code positions:
 
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
-PNR_RESULTS
+The first layout runs were stopped in detailed routing because they could not finish in the time available, so no
+unit has a finished layout yet and `pnr_report.py` has no figures to read. After global routing (`make pnr`, worst slack over both corners with estimated parasitics, which
+includes the flow's hold repair):
+
+| Unit | Size | Cells after clock tree | Area (um2) | Hold buffers | Setup slack | Hold slack | Stage reached |
+|---|---|---|---|---|---|---|---|
+| kal_regs | full | 6,756 | 96,058 | 1,004 | +2.88 ns | +0.20 ns | detailed route, iteration 1, 5,865 violations after iteration 0 |
+| kal_leaf | full | 28,363 | 349,834 | 615 | +0.61 ns | +0.24 ns | detailed route, iteration 1, 21,618 violations after iteration 0 |
+| kal_jobq | full | 48,084 | 831,915 | 5,290 | -0.13 ns | +0.20 ns | detailed route, iteration 0 |
+| kal_llr_in | full | 41,403 | 637,460 | 4,580 | -0.17 ns | +0.20 ns | detailed route, iteration 0 |
+
+The hold repair of the flow closes the hold shortfall into the SRAM macro inputs of kal_llr_in. Most hold buffers sit
+on paths from input ports, whose minimum input delay of 0.3 ns is measured against the ideal clock at the port.
 
 ## Known issues
 
-- Release 1.0 is not reached, because the layout and gate-level sign-off are not complete. PNR_STATUS The flops that
-  drive the SRAM macro inputs miss slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis
-  (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which is left to the flow's hold repair.
+- Release 1.0 is not reached, because the layout and gate-level sign-off are not complete. `make pnr` has been
+  started for kal_regs, kal_leaf, kal_jobq and kal_llr_in and stopped in detailed routing (table above), and the other
+  eight units have not been laid out. The flops that drive the SRAM macro inputs miss slow-corner hold by 0.60 to
+  0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`). The flow's hold repair
+  closed it in kal_llr_in, and kal_enc has not been laid out.
+- After global routing kal_jobq misses setup by 0.13 ns from the ring-size input port (2.0 ns input delay) to the
+  AXI read address register, and kal_llr_in by 0.17 ns from the candidate CCE register to the magnitude sum of
+  kal_llr_norm. Both are to be fixed in the RTL before the next layout.
 - Detailed routing on this flow starts every unit with thousands of Metal2 spacing and short violations (5,865 after
   the first iteration of kal_regs, 21,618 of kal_leaf), and each iteration takes tens of minutes on a loaded 8-core
   machine, far slower than the expected 30,000 cells an hour. The cause has not been found.
