@@ -127,7 +127,7 @@ the same circuit with fewer paths, entries or code positions:
 | Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
 |---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | not yet synthesized | 311,204 |
-| kal_sort | L=4 | not yet synthesized | 59,741 |
+| kal_sort | L=4 | 18,791 | 59,741 |
 | kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
 | kal_srch | ATTEMPTS=12 | 29,284 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
@@ -158,8 +158,9 @@ on paths from input ports, whose minimum input delay of 0.3 ns is measured again
   0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`). The flow's hold repair
   closed it in kal_llr_in, and kal_enc has not been laid out.
 - After global routing kal_jobq misses setup by 0.13 ns from the ring-size input port (2.0 ns input delay) to the
-  AXI read address register, and kal_llr_in by 0.17 ns from the candidate CCE register to the magnitude sum of
-  kal_llr_norm. Both are to be fixed in the RTL before the next layout.
+  AXI read address register, which is still to be fixed in the RTL. kal_llr_in missed by 0.17 ns from the candidate
+  CCE register through the CCE sum read to the magnitude sum of kal_llr_norm. Its read address is now a counter,
+  which takes the adder out of that path, and the unit has not been laid out again.
 - Detailed routing on this flow starts every unit with thousands of Metal2 spacing and short violations (5,865 after
   the first iteration of kal_regs, 21,618 of kal_leaf), and each iteration takes tens of minutes on a loaded 8-core
   machine, far slower than the expected 30,000 cells an hour. The cause has not been found.
