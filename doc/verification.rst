@@ -658,10 +658,8 @@ RTL modules, so the RTL carries none of them.
    * - enc_out_long_stall
      - the UCI stream stalled for 64 cycles (R6)
 
-The last run merged 27 passing runs. The top-level tests pdcch_mix,
-pdcch_random, backpressure, uci_stall, latency and k_above_resolved_e failed
-on result records and were left out, so their code counts only where a passing
-test reaches it too. Every file not listed below is at 100 % of both.
+The last run merged 47 runs, and every test passed. Every file not listed
+below is at 100 % of both.
 
 .. list-table::
    :header-rows: 1
@@ -677,8 +675,8 @@ test reaches it too. Every file not listed below is at 100 % of both.
      - saturation of the cycle count and of the trace metric, the frozen-run
        counter at its limit
    * - kal_jobq.sv
-     - 286/304
-     - 95/103
+     - 288/304
+     - 96/103
      - CTRL.ABORT while a descriptor, candidate list or payload is read and
        in the lock decision, job cycle count at its limit
    * - kal_list.sv
@@ -689,14 +687,9 @@ test reaches it too. Every file not listed below is at 100 % of both.
      - 109/112
      - 75/78
      - entries with N = 256 or 512, a job with an empty candidate list
-   * - kal_top.sv
-     - 0/6
-     - 6/12
-     - the UCI side of the shared construction request, reached only by
-       failing top-level tests
    * - total
-     - 3124/3156 (99.0 %)
-     - 1282/1304 (98.3 %)
+     - 3180/3204 (99.3 %)
+     - 1284/1299 (98.8 %)
      -
 
 Every cover point above was hit at least once in that run.
