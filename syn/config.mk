@@ -38,6 +38,8 @@ endif
 # FLOORPLAN AND TIMING
 export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
+export PLACE_DENSITY ?= 0.55
+export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
