@@ -36,7 +36,11 @@ export PDN_TCL = $(KALMIA_HOME)/syn/pdn.tcl
 endif
 
 # FLOORPLAN AND TIMING
-export CORE_UTILIZATION ?= 40
+# kal_dec has 5,778 ports and little logic, so its die is sized for the pins rather than the cells
+PNR_UTILIZATION_kal_dec ?= 14
+PNR_PIN_ARGS_kal_dec ?= -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
+export PLACE_PINS_ARGS = $(PNR_PIN_ARGS_$(UNIT))
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.55
 export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
