@@ -10,8 +10,8 @@ import time
 import zlib
 from contextlib import contextmanager
 from pathlib import Path
+from xml.etree import ElementTree
 
-from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -48,7 +48,12 @@ for path in (TESTS_DIR, MODEL_DIR):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
+# KAL_SEED replays one seed: every run of another seed is passed over, and conftest.py fails a test that has runs
+# but none of that seed.
+REPLAY_SEED = os.environ.get("KAL_SEED", "").strip()
+
 _built = {}
+node = {"id": None, "seeds": [], "ran": []}  # pytest node of the current test, set by conftest.py
 
 
 def read_filelist(name):
@@ -162,34 +167,75 @@ def _seed_for(text):
     return zlib.crc32(text.encode()) & 0x7FFFFFFF or 1
 
 
+def replay_command(seed):
+    """Shell command, from the repository root, that runs the current pytest node on this seed alone."""
+    variables = f"KAL_SEED={seed}" + (" KAL_COVERAGE=1" if COVERAGE else "")
+    target = node["id"] or os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0] or "<pytest node>"
+    return f"{variables} python -m pytest '{target}'"
+
+
+def _failures(results):
+    """(tests, failures) of a cocotb results file, each failure as 'name (type: first line of its message)'."""
+    tests = 0
+    failures = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        tests += 1
+        for problem in case:
+            if problem.tag in ("failure", "error"):
+                message = (problem.get("message") or "").strip().splitlines()
+                text = f"{problem.get('type') or problem.tag}: {message[0] if message else ''}"
+                failures.append(f"{case.get('name')} ({text[:200]})")
+    return tests, failures
+
+
 def run(name, top, test_module, filelists=(), sources=(), parameters=None, defines=None, build_args=(),
         test_filter=None, seed=None, plusargs=(), extra_env=None):
     """Run the cocotb tests of test_module on model <name>, failing unless at least one test ran and none failed.
 
-    test_filter is a regular expression searched in each cocotb test's full name.
+    test_filter is a regular expression searched in each cocotb test's full name. Each seed runs in its own folder
+    run/<module>.<filter>/seed_<seed>/ of the model, so the log, results and coverage of every seed are kept.
     """
-    build_dir = build(name, top, filelists, sources, parameters, defines, build_args)
+    __tracebackhide__ = True
     label = re.sub(r"[^A-Za-z0-9_.-]", "_", f"{test_module}.{test_filter or 'all'}")
-    test_dir = build_dir / "run" / label
     if seed is None:
         seed = _seed_for(f"{name}:{label}")
+    node["seeds"].append(seed)
+    if REPLAY_SEED and seed != int(REPLAY_SEED, 0):
+        return
+    node["ran"].append(seed)
+
+    build_dir = build(name, top, filelists, sources, parameters, defines, build_args)
+    test_dir = build_dir / "run" / label / f"seed_{seed}"
+    log = test_dir / f"sim_{seed}.log"
     results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
 
+    # Under pytest the runner exits on a failing test, so its exit is caught here and the results file decides.
     runner = get_runner("verilator")
-    runner.test(
-        test_module=test_module,
-        hdl_toplevel=top,
-        hdl_toplevel_lang="verilog",
-        build_dir=build_dir,
-        test_dir=test_dir,
-        test_filter=test_filter,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        extra_env=dict(extra_env or {}),
-        results_xml=str(results),
-        log_file=test_dir / "sim.log",
-    )
-    tests, failed = get_results(results)
-    assert tests > 0, f"{test_module}: no cocotb test ran"
-    assert failed == 0, f"{test_module}: {failed} of {tests} cocotb tests failed, see {test_dir / 'sim.log'}"
+    exit_code = 0
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=top,
+            hdl_toplevel_lang="verilog",
+            build_dir=build_dir,
+            test_dir=test_dir,
+            test_filter=test_filter,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            extra_env=dict(extra_env or {}),
+            results_xml=str(results),
+            log_file=log,
+        )
+    except SystemExit as stop:
+        exit_code = stop.code if isinstance(stop.code, int) else 1
 
+    where = f"{test_module} seed {seed} on {name}"
+    shown_log = log.relative_to(REPO) if log.is_relative_to(REPO) else log
+    replay = f"log {shown_log}\nreplay: {replay_command(seed)}"
+    assert results.exists(), f"{where}: the simulation ended without results (exit code {exit_code})\n{replay}"
+    tests, failures = _failures(results)
+    assert tests > 0, f"{where}: no cocotb test ran\n{replay}"
+    assert not failures, (f"{where}: {len(failures)} of {tests} cocotb tests failed\n  " + "\n  ".join(failures) +
+                          f"\n{replay}")
+    assert exit_code == 0, f"{where}: the simulator exited with code {exit_code} after its tests passed\n{replay}"
