@@ -816,6 +816,17 @@ async def reset_cases(dut):
     ready, value = await raw_read_first_cycle(dut, REGS["ID"])
     assert ready == 1, "arready low in the first cycle after reset"
     assert value == REGS["ID_VALUE"], f"ID read 0x{value:x} in the first cycle after reset"
+
+    # The register master's read sink also took that response, so it is drained here, or the next read through the
+    # master would return it. DEADLINE_TICKS resets to another value than ID, so a stale response would show.
+    responses = env.axil.read_if.r_channel
+    assert responses.count() == 1, f"{responses.count()} read responses to the one raw read"
+    stale = responses.recv_nowait()
+    assert int(stale.rdata) == REGS["ID_VALUE"], f"raw read response carries 0x{int(stale.rdata):x}"
+    assert int(stale.rresp) == 0, f"raw read response is {int(stale.rresp)}, not OKAY"
+    assert REGS["DEADLINE_TICKS_RESET"] != REGS["ID_VALUE"]
+    assert await env.read("DEADLINE_TICKS") == REGS["DEADLINE_TICKS_RESET"], "register read after the raw read"
+    assert responses.empty(), "read responses left after the register read"
     assert env.reset_cycles > 0
     env.finish()
 
