@@ -210,9 +210,11 @@ def run(name, top, test_module, filelists=(), sources=(), parameters=None, defin
     results = test_dir / "results.xml"
     results.unlink(missing_ok=True)
 
-    # Under pytest the runner exits on a failing test, so its exit is caught here and the results file decides.
+    # Under pytest the runner exits on a failing test and raises on a simulator that stops with an error, so both are
+    # caught here and the results file and the log decide.
     runner = get_runner("verilator")
     exit_code = 0
+    stopped = ""
     try:
         runner.test(
             test_module=test_module,
@@ -229,10 +231,17 @@ def run(name, top, test_module, filelists=(), sources=(), parameters=None, defin
         )
     except SystemExit as stop:
         exit_code = stop.code if isinstance(stop.code, int) else 1
+    except RuntimeError as error:
+        code = re.search(r"return code: (-?\d+)", str(error))
+        exit_code = int(code.group(1)) if code else 1
+        stopped = str(error)
+    if exit_code and log.exists():
+        errors = [line.strip() for line in log.read_text(errors="replace").splitlines() if "%Error" in line]
+        stopped = errors[0] if errors else stopped
 
     where = f"{test_module} seed {seed} on {name}"
     shown_log = log.relative_to(REPO) if log.is_relative_to(REPO) else log
-    replay = f"log {shown_log}\nreplay: {replay_command(seed)}"
+    replay = (f"simulator: {stopped}\n" if stopped else "") + f"log {shown_log}\nreplay: {replay_command(seed)}"
     assert results.exists(), f"{where}: the simulation ended without results (exit code {exit_code})\n{replay}"
     tests, failures = _failures(results)
     assert tests > 0, f"{where}: no cocotb test ran\n{replay}"
