@@ -26,12 +26,20 @@ CCACHE_DIR = REPO / "build" / "ccache"
 MAX_WAIVERS = 2
 
 KILLED = "killed"
+NOT_BY_A_CHECK = "failed without a check"
 SURVIVED = "survived"
 BUILD_ERROR = "build error"
 TIME_OUT = "time-out"
 LINE_GONE = "line gone"
 ERROR = "error"
 BASELINE_FAILS = "test fails unmutated"
+
+# A kill counts only when a cocotb test failed on a check: an assertion of the testbench, its cycle watchdog (which
+# raises AssertionError too), a simulated-time limit, or an RTL assertion. An RTL assertion stops the simulator, so
+# cocotb reports SimFailure and only the log tells it apart from a crash.
+CHECK_TYPES = {"AssertionError", "SimTimeoutError"}
+KILL_CAUSES = ("assertion", "watchdog", "RTL assertion")
+WATCHDOG_TEXT = re.compile(r"watchdog|timeout waiting for|no o_done within")
 
 
 # TABLE AND WAIVERS
@@ -146,9 +154,37 @@ def built_models(root):
     return built, [path for path in models if path not in built]
 
 
+def failure_cause(root):
+    """What failed the cocotb tests of a finished run: one of KILL_CAUSES, another cause, or '' for none."""
+    causes = []
+    for results in sorted((root / "build" / "coverage").rglob("results.xml")):
+        failures = [problem for case in ElementTree.parse(results).getroot().iter("testcase") for problem in case
+                    if problem.tag in ("failure", "error")]
+        if not failures:
+            continue
+        checks = [problem for problem in failures if problem.get("type") in CHECK_TYPES]
+        if checks:
+            text = " ".join(problem.get("message") or "" for problem in checks)
+            causes.append("watchdog" if WATCHDOG_TEXT.search(text) else "assertion")
+            continue
+        stops = []
+        for log in sorted(results.parent.glob("*.log")):
+            stops += [line.strip() for line in log.read_text(errors="replace").splitlines() if "%Error" in line]
+        if any("Assertion failed" in line for line in stops):
+            causes.append("RTL assertion")
+        else:
+            kinds = sorted({problem.get("type") or problem.tag for problem in failures})
+            causes.append(" ".join(kinds) + (f" ({stops[0][:120]})" if stops else ""))
+    for cause in KILL_CAUSES:
+        if cause in causes:
+            return cause
+    return causes[0] if causes else ""
+
+
 def classify(row, root, code):
+    """(status, cause) of a finished row."""
     if code is None:
-        return TIME_OUT
+        return TIME_OUT, ""
     built, failed = built_models(root)
     if failed:
         logs = (root / "pytest.log").read_text(errors="replace")
@@ -157,26 +193,29 @@ def classify(row, root, code):
             if build_log.exists():
                 logs += build_log.read_text(errors="replace")
         mutated = re.escape(Path(row["file"]).name)
-        return BUILD_ERROR if re.search(rf"%(Error|Warning)[^\n]*{mutated}", logs) else ERROR
+        return (BUILD_ERROR if re.search(rf"%(Error|Warning)[^\n]*{mutated}", logs) else ERROR), ""
     if not built:
-        return ERROR
+        return ERROR, ""
     if code == 0:
-        return SURVIVED
+        return SURVIVED, ""
     if code == 1:
-        return KILLED
-    return ERROR
+        cause = failure_cause(root)
+        if cause in KILL_CAUSES:
+            return KILLED, cause
+        return NOT_BY_A_CHECK, cause or "no failing cocotb test"
+    return ERROR, ""
 
 
 def run_row(row, timeout, keep):
     root = WORK / row["id"]
     make_copy(root)
     if not apply(row, root):
-        return LINE_GONE, 0.0
+        return LINE_GONE, "", 0.0
     code, seconds = run_test(root, row["test"], timeout)
-    status = classify(row, root, code)
+    status, cause = classify(row, root, code)
     if not keep:
         prune(root)
-    return status, seconds
+    return status, cause, seconds
 
 
 def run_baseline(test, timeout, keep):
@@ -218,18 +257,22 @@ def read_junit(path, tests, timeout):
 # RESULTS
 
 
-def write_results(rows, statuses):
+def write_results(rows, statuses, causes):
     previous = {}
     if RESULTS.exists():
         with open(RESULTS, newline="") as handle:
-            previous = {row["id"]: row["status"] for row in csv.DictReader(handle)}
-    columns = list(rows[0].keys())
+            previous = {row["id"]: (row["status"], row.get("cause", "")) for row in csv.DictReader(handle)}
+    columns = list(rows[0].keys()) + ["cause"]
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
     with open(RESULTS, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=columns, lineterminator="\n")
         writer.writeheader()
         for row in rows:
-            writer.writerow(dict(row, status=statuses.get(row["id"], previous.get(row["id"], ""))))
+            if row["id"] in statuses:
+                status, cause = statuses[row["id"]], causes.get(row["id"], "")
+            else:
+                status, cause = previous.get(row["id"], ("", ""))
+            writer.writerow(dict(row, status=status, cause=cause))
 
 
 # SCHEDULE
@@ -240,12 +283,13 @@ def schedule(chosen, tests, jobs, timeout, keep):
 
     A kill by a test that already fails proves nothing, so every row of a failing test ends as BASELINE_FAILS,
     whatever its own run gave. The first run of every test starts early, and after that the rows of the slowest
-    tests go first, so a long build does not start last. Returns the statuses and the failing tests.
+    tests go first, so a long build does not start last. Returns the statuses, their causes and the failing tests.
     """
     seconds = {}
     started = set()
     failed_tests = set()
     statuses = {}
+    causes = {}
     waiting_tests = list(tests)
     waiting_rows = list(chosen)
     running = {}
@@ -272,11 +316,13 @@ def schedule(chosen, tests, jobs, timeout, keep):
                         failed_tests.add(item)
                         waiting_rows = [row for row in waiting_rows if row["test"] != item]
                 else:
-                    status, row_seconds = future.result()
+                    status, cause, row_seconds = future.result()
                     statuses[item["id"]] = status
+                    causes[item["id"]] = cause
                     seconds[item["test"]] = max(seconds.get(item["test"], 0.0), row_seconds)
-                    print(f"mutant {item['id']:>3} {item['unit']:<14} {status:<12} ({row_seconds:.0f} s)", flush=True)
-    return statuses, failed_tests
+                    print(f"mutant {item['id']:>3} {item['unit']:<14} {status:<12} ({row_seconds:.0f} s) {cause}",
+                          flush=True)
+    return statuses, causes, failed_tests
 
 
 def main():
@@ -309,7 +355,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     tests = sorted({row["test"] for row in chosen})
     own_baseline = not (args.no_baseline or args.baseline_from)
-    statuses, failed_tests = schedule(chosen, tests if own_baseline else [], jobs, args.timeout, args.keep)
+    statuses, causes, failed_tests = schedule(chosen, tests if own_baseline else [], jobs, args.timeout, args.keep)
     if args.baseline_from:
         passing = read_junit(args.baseline_from, tests, args.timeout)
         for test in tests:
@@ -318,7 +364,7 @@ def main():
     for row in chosen:
         if row["test"] in failed_tests:
             statuses[row["id"]] = BASELINE_FAILS
-    write_results(rows, statuses)
+    write_results(rows, statuses, causes)
 
     # Summary
     failing = []
@@ -327,7 +373,7 @@ def main():
         waived = row["id"] in waivers
         if status in (SURVIVED, TIME_OUT) and not waived:
             failing.append(row)
-        elif status in (ERROR, BASELINE_FAILS):
+        elif status in (ERROR, BASELINE_FAILS, NOT_BY_A_CHECK):
             failing.append(row)
         elif status in (LINE_GONE, BUILD_ERROR):
             print(f"mutant {row['id']}: {status}, the row leaves the table")
@@ -336,7 +382,8 @@ def main():
     killed = sum(statuses[row["id"]] == KILLED for row in chosen)
     print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(REPO)}")
     for row in failing:
-        print(f"mutants: row {row['id']} ({row['unit']}, {row['file']}:{row['line']}) {statuses[row['id']]}")
+        cause = f" ({causes[row['id']]})" if causes.get(row["id"]) else ""
+        print(f"mutants: row {row['id']} ({row['unit']}, {row['file']}:{row['line']}) {statuses[row['id']]}{cause}")
     sys.exit(1 if failing else 0)
 
 
