@@ -376,7 +376,9 @@ def main():
         elif status in (ERROR, BASELINE_FAILS, NOT_BY_A_CHECK):
             failing.append(row)
         elif status in (LINE_GONE, BUILD_ERROR):
-            print(f"mutant {row['id']}: {status}, the row leaves the table")
+            # Such a row tests nothing, so the run fails until the row is taken out of the table.
+            print(f"mutant {row['id']}: {status}, take the row out of the table")
+            failing.append(row)
         elif waived and status in (SURVIVED, TIME_OUT):
             print(f"mutant {row['id']}: {status}, waived ({waivers[row['id']]})")
     killed = sum(statuses[row["id"]] == KILLED for row in chosen)
