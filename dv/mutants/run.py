@@ -90,6 +90,14 @@ def make_copy(target):
             shutil.copytree(REPO / name, target / name, ignore=ignore)
 
 
+def current_line(row):
+    """Line of the row's old text in the checkout, or the drawn line when the text is not there exactly once."""
+    path = REPO / row["file"]
+    lines = path.read_text().splitlines() if path.exists() else []
+    hits = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return hits[0] if len(hits) == 1 else row["line"]
+
+
 def apply(row, root):
     """Replace the one line whose stripped text is the row's old text; False when it is not there exactly once."""
     path = root / row["file"]
@@ -384,8 +392,9 @@ def main():
     killed = sum(statuses[row["id"]] == KILLED for row in chosen)
     print(f"mutants: {killed} of {len(chosen)} killed, results in {RESULTS.relative_to(REPO)}")
     for row in failing:
+        place = f"{row['file']}:{current_line(row)}"
         cause = f" ({causes[row['id']]})" if causes.get(row["id"]) else ""
-        print(f"mutants: row {row['id']} ({row['unit']}, {row['file']}:{row['line']}) {statuses[row['id']]}{cause}")
+        print(f"mutants: row {row['id']} ({row['unit']}, {place}) {statuses[row['id']]}{cause}")
     sys.exit(1 if failing else 0)
 
 
