@@ -134,6 +134,7 @@ def run_test(root, test, timeout):
     env["PYTHONPATH"] = os.pathsep.join([str(root / "dv" / "tests"), str(root / "dv" / "model")])
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     env.pop("PYTEST_ADDOPTS", None)
+    env.pop("KAL_SEED", None)
     env["KAL_COVERAGE"] = "1"
     env.setdefault("CCACHE_DIR", str(CCACHE_DIR))
     env["KAL_BUILD_SLOT_DIR"] = str(WORK / "slots")
