@@ -171,10 +171,9 @@ def failure_cause(root):
                     if problem.tag in ("failure", "error")]
         if not failures:
             continue
-        checks = [problem for problem in failures if problem.get("type") in CHECK_TYPES]
+        checks = [problem.get("message") or "" for problem in failures if problem.get("type") in CHECK_TYPES]
         if checks:
-            text = " ".join(problem.get("message") or "" for problem in checks)
-            causes.append("watchdog" if WATCHDOG_TEXT.search(text) else "assertion")
+            causes += ["watchdog" if WATCHDOG_TEXT.search(message) else "assertion" for message in checks]
             continue
         stops = []
         for log in sorted(results.parent.glob("*.log")):
