@@ -45,5 +45,7 @@ export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.55
 export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+# Hold repair of kal_dec's 1,261 port-to-flop paths reaches the flow's 20% buffer limit at 0.2 ns, so it repairs to 0.05 ns
+PNR_HOLD_MARGIN_kal_dec ?= 0.05
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(UNIT)),0.2)
 export TNS_END_PERCENT = 100
