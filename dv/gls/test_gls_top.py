@@ -1,29 +1,20 @@
 import os
-import sys
 from pathlib import Path
 
 import cocotb
 import numpy as np
 import pytest
-from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import Verilator
 
-REPO = Path(__file__).resolve().parents[2]
-GLS_DIR = REPO / "dv" / "gls"
-for path in (REPO / "dv" / "tests", REPO / "dv" / "model", GLS_DIR):
-    if str(path) not in sys.path:
-        sys.path.insert(0, str(path))
-
-import kal_sim  # noqa: E402
-from kal_model import job as J  # noqa: E402
-from kal_model.job import Candidate, PdcchJob  # noqa: E402
-from kal_model.job_stim import SlotBuilder, random_payload  # noqa: E402
-from test_top import RNTIS, SCRAMBLE, Scoreboard, post_pdcch, run_and_check, start_env  # noqa: E402
+# kal_gls puts the test and model folders on the path, so it is imported first.
+from kal_gls import CONTROL_FILE, LINT_WAIVERS, REPO, check_parameters, rtl_with_netlists, run_netlist
+import kal_sim
+from kal_model import job as J
+from kal_model.job import Candidate, PdcchJob
+from kal_model.job_stim import SlotBuilder, random_payload
+from test_top import RNTIS, SCRAMBLE, Scoreboard, post_pdcch, run_and_check, start_env
 
 NETLIST = Path(os.environ.get("KAL_GLS_NETLIST", REPO / "build" / "gls" / "kal_top_flat.v"))
-BUILD_DIR = Path(os.environ.get("KAL_GLS_BUILD", REPO / "build" / "gls" / "sim"))
 BUILD_JOBS = int(os.environ.get("KAL_GLS_JOBS", "4"))
-CONTROL_FILE = GLS_DIR / "kal_gls.vlt"
 TOP = "kal_top"
 
 # TEST
@@ -65,45 +56,24 @@ async def pdcch_l8(dut):
 # RUNNER
 
 
-class NetlistVerilator(Verilator):
-    """Verilator build that makes only the top ports public, because --public-flat-rw on a flat netlist of a
-    million gates keeps every net and takes far longer to build."""
-
-    def _build_command(self):
-        commands = super()._build_command()
-        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-        make = commands[1]
-        make[make.index("-j") + 1] = str(BUILD_JOBS)
-        return commands
-
-
 def test_gls_top():
+    """The test on the flat netlist of the whole block."""
     if not NETLIST.exists():
         pytest.fail(f"{NETLIST} is missing, run make gls-netlist first")
-    runner = NetlistVerilator()
-    runner.build(
-        sources=[CONTROL_FILE, *kal_sim.MACRO_MODELS, NETLIST],
-        hdl_toplevel=TOP,
-        build_args=kal_sim.BUILD_ARGS + ["-Wno-lint", "-Wno-style"],
-        build_dir=BUILD_DIR,
-        timescale=kal_sim.TIMESCALE,
-        log_file=BUILD_DIR / "build.log",
-    )
-    test_dir = BUILD_DIR / "run"
-    results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
-    runner.test(
-        test_module="test_gls_top",
-        hdl_toplevel=TOP,
-        hdl_toplevel_lang="verilog",
-        build_dir=BUILD_DIR,
-        test_dir=test_dir,
-        seed=31,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+31"],
-        results_xml=str(results),
-        log_file=test_dir / "sim.log",
-    )
-    tests, failed = get_results(results)
-    assert tests > 0, "no cocotb test ran on the netlist"
-    assert failed == 0, f"{failed} of {tests} cocotb tests failed on the netlist, see {test_dir / 'sim.log'}"
+    build_dir = Path(os.environ.get("KAL_GLS_BUILD", REPO / "build" / "gls" / "sim"))
+    run_netlist(TOP, "test_gls_top", [CONTROL_FILE, *kal_sim.MACRO_MODELS, NETLIST], build_dir, "kal_top netlist",
+                jobs=BUILD_JOBS, build_args=["-Wno-lint", "-Wno-style"])
+
+
+def test_gls_top_units():
+    """The test on kal_top from RTL with the units of KAL_GLS_UNITS replaced by their flat unit netlists."""
+    units = os.environ.get("KAL_GLS_UNITS", "").split()
+    if not units:
+        pytest.fail("KAL_GLS_UNITS names no unit")
+    check_parameters(units)
+    netlist_dir = Path(os.environ.get("KAL_GLS_NETLIST_DIR", REPO / "build" / "gls"))
+    build_dir = Path(os.environ.get("KAL_GLS_BUILD", REPO / "build" / "gls" / ("top_" + "-".join(units))))
+    # Lint stays on for the RTL and the unit boundaries, so a width mismatch at a netlist port fails the build.
+    sources = [LINT_WAIVERS, CONTROL_FILE, *kal_sim.MACRO_MODELS, *rtl_with_netlists(TOP, units, netlist_dir)]
+    run_netlist(TOP, "test_gls_top", sources, build_dir, f"kal_top with netlists of {' '.join(units)}",
+                jobs=BUILD_JOBS, build_args=["-Wno-style"])
