@@ -4,11 +4,71 @@ GLS_LIBERTY ?= $(SYNTH_UNIT_LIBERTY)
 GLS_CELL_MODELS ?= $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/*.v)
 GLS_JOBS ?= 4
 
-.PHONY: gls gls-netlist gls-top gls-reset gls-unit
+# Units whose netlists leave reset from X on Icarus, the ones that drive the block's control outputs
+GLS_RESET_UNITS ?= kal_regs kal_jobq kal_enc kal_llr_in
+# Unit netlists run in kal_top, one build per group, with commas between the units of a group
+GLS_TOP_GROUPS ?= kal_regs,kal_jobq,kal_llr_in,kal_dec,kal_leaf kal_sort,kal_list kal_rrec,kal_cons,kal_srch kal_tree
 
-# Gate-level checks of the synthesized netlist of make synth, outside CI
+.PHONY: gls gls-netlist gls-top gls-top-full gls-reset gls-reset-top gls-unit gls-tools
+
+# Gate-level checks on the unit netlists of make synth-unit, outside CI. The flat netlist of make synth does not fit
+# this machine in a simulator, so the targets on it (gls-top-full, gls-reset-top) are kept apart.
 gls: gls-reset gls-top
 
+gls-tools:
+	@for tool in yosys verilator iverilog vvp; do \
+	  command -v $$tool > /dev/null || { echo "gls: $$tool is not on PATH"; exit 1; }; \
+	done
+	@test -n "$(GLS_CELL_MODELS)" || { echo "gls: no cell models under PDK_ROOT"; exit 1; }
+
+# A unit netlist is made again when a file of the unit's list changes.
+unit_sources = $(shell cat rtl/$(1).f)
+.SECONDEXPANSION:
+$(SYNTH_UNIT_DIR)/%.v: rtl/%.f $$(call unit_sources,$$*) syn/synth_unit.tcl
+	$(MAKE) --no-print-directory synth-unit TOP=$*
+
+# Cells become plain gates and flops from their Liberty functions, for Verilator.
+$(GLS_DIR)/%_flat.v: $(SYNTH_UNIT_DIR)/%.v dv/gls/gls_flat.tcl
+	mkdir -p $(GLS_DIR)
+	TOP=$* NETLIST=$< OUT=$@ LIBERTY=$(GLS_LIBERTY) MACRO_LIBERTY="$(SYNTH_UNIT_MACRO_LIBERTY)" \
+	  yosys -q -l $(GLS_DIR)/$*_flat.log -c dv/gls/gls_flat.tcl
+
+# Reset from X on Icarus with the PDK cell models, one unit netlist at a time, or one with UNIT=kal_regs
+gls-reset: gls-tools
+	@failed=""; \
+	for unit in $(or $(UNIT),$(GLS_RESET_UNITS)); do \
+	  echo "gls-reset $$unit"; \
+	  $(MAKE) --no-print-directory $(SYNTH_UNIT_DIR)/$$unit.v \
+	    && KAL_GLS_UNIT=$$unit KAL_GLS_NETLIST=$(CURDIR)/$(SYNTH_UNIT_DIR)/$$unit.v \
+	      KAL_GLS_CELL_MODELS="$(GLS_CELL_MODELS)" KAL_GLS_BUILD=$(CURDIR)/$(GLS_DIR)/reset_$$unit \
+	      $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_reset.py \
+	    || failed="$$failed $$unit"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "gls-reset failed:$$failed"; exit 1; fi
+
+# The PDCCH job of test_gls_top.py on kal_top from RTL with the unit netlists of each group in place of their RTL,
+# or of one group with GROUP=kal_regs,kal_jobq
+gls-top: gls-tools
+	@failed=""; \
+	for group in $(or $(GROUP),$(GLS_TOP_GROUPS)); do \
+	  units="$${group//,/ }"; \
+	  echo "gls-top $$units"; \
+	  $(MAKE) --no-print-directory $$(printf "$(GLS_DIR)/%s_flat.v " $$units) \
+	    && KAL_GLS_UNITS="$$units" KAL_GLS_NETLIST_DIR=$(CURDIR)/$(GLS_DIR) KAL_GLS_JOBS=$(GLS_JOBS) \
+	      KAL_GLS_BUILD=$(CURDIR)/$(GLS_DIR)/top_$${group//,/-} \
+	      $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_top.py::test_gls_top_units \
+	    || failed="$$failed $$group"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "gls-top failed:$$failed"; exit 1; fi
+
+# One unit netlist under that unit's own cocotb tests, for example make gls-unit UNIT=kal_regs TEST=test_regs
+gls-unit: gls-tools
+	@test -n "$(UNIT)" -a -n "$(TEST)" || { echo "gls-unit: set UNIT and TEST"; exit 1; }
+	$(MAKE) --no-print-directory $(GLS_DIR)/$(UNIT)_flat.v
+	KAL_GLS_UNIT=$(UNIT) KAL_GLS_TEST=$(TEST) KAL_GLS_NETLIST=$(CURDIR)/$(GLS_DIR)/$(UNIT)_flat.v \
+	  $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_unit.py
+
+# WHOLE-BLOCK NETLIST
 gls-netlist: $(GLS_DIR)/kal_top_flat.v
 
 $(GLS_NETLIST):
@@ -20,29 +80,19 @@ $(GLS_DIR)/kal_top_flat.v: $(GLS_NETLIST) dv/gls/gls_flat.tcl
 	TOP=kal_top NETLIST=$(GLS_NETLIST) OUT=$@ LIBERTY=$(GLS_LIBERTY) MACRO_LIBERTY="$(SYNTH_UNIT_MACRO_LIBERTY)" \
 	  yosys -q -l $(GLS_DIR)/kal_top_flat.log -c dv/gls/gls_flat.tcl
 
-# One PDCCH job on Verilator, with the cells mapped back to plain gates from their Liberty functions
-gls-top: gls-netlist
+gls-top-full: gls-tools gls-netlist
 	KAL_GLS_NETLIST=$(CURDIR)/$(GLS_DIR)/kal_top_flat.v KAL_GLS_BUILD=$(CURDIR)/$(GLS_DIR)/sim KAL_GLS_JOBS=$(GLS_JOBS) \
-	  $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_top.py
+	  $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_top.py::test_gls_top
 
-# Reset from X on Icarus with the PDK cell models. A failed macro assertion prints ERROR and fails the run.
-gls-reset: $(GLS_NETLIST)
-	@test -n "$(GLS_CELL_MODELS)" || { echo "gls: no cell models under PDK_ROOT"; exit 1; }
+# A failed macro assertion prints ERROR and fails the run.
+gls-reset-top: gls-tools $(GLS_NETLIST)
 	mkdir -p $(GLS_DIR)/reset
 	$(PYTHON) dv/gls/icarus_models.py $(GLS_DIR)/reset/models $(MACRO_MODELS)
 	iverilog -g2012 -gno-specify -o $(GLS_DIR)/reset/kal_gls_reset_tb.vvp -s kal_gls_reset_tb \
-	  dv/gls/kal_gls_reset_tb.sv $(GLS_NETLIST) $(GLS_CELL_MODELS) $(addprefix $(GLS_DIR)/reset/models/,$(notdir $(MACRO_MODELS))) \
+	  dv/gls/kal_gls_reset_tb.sv $(GLS_NETLIST) $(GLS_CELL_MODELS) \
+	  $(addprefix $(GLS_DIR)/reset/models/,$(notdir $(MACRO_MODELS))) \
 	  2>&1 | { grep -v "sorry: ifnone with an edge-sensitive path" || true; } | tee $(GLS_DIR)/reset/compile.log
 	vvp -n $(GLS_DIR)/reset/kal_gls_reset_tb.vvp | tee $(GLS_DIR)/reset/sim.log
-	@! grep -q "^ERROR" $(GLS_DIR)/reset/sim.log || { echo "gls-reset: assertion failures in the macro models"; exit 1; }
+	@! grep -q "^ERROR" $(GLS_DIR)/reset/sim.log \
+	  || { echo "gls-reset-top: assertion failures in the macro models"; exit 1; }
 	@grep -q "^kal_gls_reset_tb PASS" $(GLS_DIR)/reset/sim.log
-
-# One unit netlist of make synth-unit under that unit's own cocotb tests, for example
-# make gls-unit UNIT=kal_regs TEST=test_regs
-gls-unit:
-	test -n "$(UNIT)" -a -n "$(TEST)"
-	test -f $(SYNTH_UNIT_DIR)/$(UNIT).v || $(MAKE) --no-print-directory synth-unit TOP=$(UNIT)
-	mkdir -p $(GLS_DIR)
-	TOP=$(UNIT) NETLIST=$(SYNTH_UNIT_DIR)/$(UNIT).v OUT=$(GLS_DIR)/$(UNIT)_flat.v LIBERTY=$(GLS_LIBERTY) \
-	  MACRO_LIBERTY="$(SYNTH_UNIT_MACRO_LIBERTY)" yosys -q -l $(GLS_DIR)/$(UNIT)_flat.log -c dv/gls/gls_flat.tcl
-	KAL_GLS_UNIT=$(UNIT) KAL_GLS_TEST=$(TEST) $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_unit.py

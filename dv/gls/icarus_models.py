@@ -18,13 +18,17 @@ def convert(line):
     return line
 
 
-def main(out_dir, *models):
+def convert_models(out_dir, *models):
+    """Writes each model with its assertions rewritten into out_dir, and returns the written paths."""
     out = Path(out_dir)
     out.mkdir(parents=True, exist_ok=True)
+    written = []
     for model in map(Path, models):
         lines = [convert(line) for line in model.read_text().splitlines()]
         (out / model.name).write_text("\n".join(lines) + "\n")
+        written.append(out / model.name)
+    return written
 
 
 if __name__ == "__main__":
-    main(*sys.argv[1:])
+    convert_models(*sys.argv[1:])
