@@ -30,8 +30,12 @@ module kal_enc_crc
     PHASE_STREAM
   } phase_e;
 
-  function automatic logic [CRC_LONG_W-1:0] crc11_step(input logic [CRC_LONG_W-1:0] state,
-                                                       input logic [PLACE_BITS-1:0] bits);
+  localparam int unsigned CRC11_IN_W = PLACE_BITS + CRC_LONG_W;
+  localparam int unsigned CRC6_IN_W = PLACE_BITS + CRC_SHORT_W;
+
+  // SERIAL CRC OF ONE CHUNK
+  function automatic logic [CRC_LONG_W-1:0] crc11_serial(input logic [CRC_LONG_W-1:0] state,
+                                                         input logic [PLACE_BITS-1:0] bits);
     logic [CRC_LONG_W-1:0] next;
     logic                  feedback;
     next = state;
@@ -42,8 +46,8 @@ module kal_enc_crc
     return next;
   endfunction
 
-  function automatic logic [CRC_SHORT_W-1:0] crc6_step(input logic [CRC_SHORT_W-1:0] state,
-                                                       input logic [PLACE_BITS-1:0] bits);
+  function automatic logic [CRC_SHORT_W-1:0] crc6_serial(input logic [CRC_SHORT_W-1:0] state,
+                                                         input logic [PLACE_BITS-1:0] bits);
     logic [CRC_SHORT_W-1:0] next;
     logic                   feedback;
     next = state;
@@ -51,6 +55,53 @@ module kal_enc_crc
       feedback = next[CRC_SHORT_W-1] ^ bits[b];
       next = {next[CRC_SHORT_W-2:0], 1'b0} ^ (feedback ? CRC6_POLY : '0);
     end
+    return next;
+  endfunction
+
+  // CHUNK STEP AS XOR TAPS
+  // The serial form synthesizes to a chain of about 30 XOR gates from crc_r back to itself, so each next-state bit is
+  // taken instead as the parity of its taps over {bits, state}, found from the serial form one input bit at a time.
+  typedef logic [CRC_LONG_W-1:0][CRC11_IN_W-1:0] crc11_taps_t;
+  typedef logic [CRC_SHORT_W-1:0][CRC6_IN_W-1:0] crc6_taps_t;
+
+  function automatic crc11_taps_t crc11_taps();
+    crc11_taps_t                  taps;
+    logic        [CRC11_IN_W-1:0] unit_in;
+    logic        [CRC_LONG_W-1:0] response;
+    for (int j = 0; j < CRC11_IN_W; j++) begin
+      unit_in  = CRC11_IN_W'(1) << j;
+      response = crc11_serial(unit_in[CRC_LONG_W-1:0], unit_in[CRC11_IN_W-1:CRC_LONG_W]);
+      for (int i = 0; i < CRC_LONG_W; i++) taps[i][j] = response[i];
+    end
+    return taps;
+  endfunction
+
+  function automatic crc6_taps_t crc6_taps();
+    crc6_taps_t                   taps;
+    logic       [  CRC6_IN_W-1:0] unit_in;
+    logic       [CRC_SHORT_W-1:0] response;
+    for (int j = 0; j < CRC6_IN_W; j++) begin
+      unit_in  = CRC6_IN_W'(1) << j;
+      response = crc6_serial(unit_in[CRC_SHORT_W-1:0], unit_in[CRC6_IN_W-1:CRC_SHORT_W]);
+      for (int i = 0; i < CRC_SHORT_W; i++) taps[i][j] = response[i];
+    end
+    return taps;
+  endfunction
+
+  localparam crc11_taps_t CRC11_TAPS = crc11_taps();
+  localparam crc6_taps_t CRC6_TAPS = crc6_taps();
+
+  function automatic logic [CRC_LONG_W-1:0] crc11_step(input logic [CRC_LONG_W-1:0] state,
+                                                       input logic [PLACE_BITS-1:0] bits);
+    logic [CRC_LONG_W-1:0] next;
+    for (int i = 0; i < CRC_LONG_W; i++) next[i] = ^(CRC11_TAPS[i] &{bits, state});
+    return next;
+  endfunction
+
+  function automatic logic [CRC_SHORT_W-1:0] crc6_step(input logic [CRC_SHORT_W-1:0] state,
+                                                       input logic [PLACE_BITS-1:0] bits);
+    logic [CRC_SHORT_W-1:0] next;
+    for (int i = 0; i < CRC_SHORT_W; i++) next[i] = ^(CRC6_TAPS[i] &{bits, state});
     return next;
   endfunction
 
