@@ -67,6 +67,7 @@ class KalAxiErrMem:
         self.rng = random.Random(seed)
         self.busy = 0.0
         self.latency = 0
+        self.write_response_delay = 0  # fixed cycles added before every write response
         self.junk = False  # random rid, bid and rlast, which the block must ignore
         self._clear_state()
         self.driven = {}
@@ -234,7 +235,7 @@ class KalAxiErrMem:
                         if strb >> i & 1:
                             self.mem[(address + i) % self.size] = raw[i]
                 burst.resp = self._resp_for("write", burst.address, burst.beats)
-                burst.ready_cycle = self.cycle + self.rng.randint(0, self.latency)
+                burst.ready_cycle = self.cycle + self.write_response_delay + self.rng.randint(0, self.latency)
                 self.bursts.append(burst)
                 self.b_queue.append(burst)
 
