@@ -454,10 +454,60 @@ async def shared_abort_in_build(dut):
     env.finish()
 
 
+DEADLINE_CANDS = [DCI_CANDS["punct512"], DCI_CANDS["rep64"], DCI_CANDS["punct512"], DCI_CANDS["al1"],
+                  DCI_CANDS["punct512"]]
+DEADLINE_BEATS = 20 * 108 // 8  # CCEs 0 to 19 hold every candidate above
+DEADLINE_DELAYS = range(0, 1500, 53)
+
+
+@cocotb.test()
+async def shared_deadline_sweep(dut):
+    """The slot tick that expires a running PDCCH job's bank from 0 to 1,484 cycles after its candidate read, with a
+    UCI job queued behind it, so the UCI construction starts while an abandoned prepare may still run. The stop
+    point read back must be one the specification allows, and the rest of the record and every UCI packet must
+    equal the model."""
+    env, bench = await start_shared(dut, 314)
+    await env.enable()
+    decodes, ucis = [], []
+    for step, delay in enumerate(DEADLINE_DELAYS):
+        slot = 200 + step
+        packet = bench.slot.packet(slot, beats=DEADLINE_BEATS)
+        await env.send(packet)
+        bank = packet.bank()
+        bench.tag += 1
+        job = PdcchJob(bench.tag, RNTIS[:4], DEADLINE_CANDS, LIST_SIZES[step % 3], slot, SCRAMBLE)
+        decode = await env.post_decode(job, None, bench.config, f"PDCCH 0x{bench.tag:x} deadline {delay}")
+        await env.wait_read(decode.read_addr, 8, after=decode.posted)
+        uci = await bench.post_uci(step % len(UCI_VARIANTS))
+        await ClockCycles(dut.clk, delay or 1)
+        await env.tick()
+        await wait_rings(env)
+        # every packet carries the same LLRs, so the outcomes depend on the list size only
+        key = ("deadline", LIST_SIZES[step % 3])
+        if key not in bench.outcomes:
+            bench.outcomes[key] = J.outcomes(decode.raw, decode.cand_raw, bank, bench.config)
+        full = bench.outcomes[key]
+        got = env.read_result(decode.result_addr)
+        stop = J.infer_stop(got)
+        if not J.legal_stop(full, stop):
+            env.mismatches.append(f"{decode.label}: stop {stop} is not one the specification allows")
+        decode.expected = J.decode_job(decode.raw, decode.cand_raw, bank, bench.config, stop=stop, full=full)
+        gap = env.first_read(uci.read_addr, 8, uci.posted) - env.result_cycle(decode, decode.posted)
+        cocotb.log.info(f"{decode.label}: first skipped {stop.first_skipped}, aborted {stop.aborted}, UCI payload "
+                        f"read {gap} cycles after the decode result")
+        decodes.append(decode)
+        ucis.append(uci)
+    await env.wait_idle()
+    await ClockCycles(dut.clk, 200)
+    env.check_results(decodes + ucis)
+    env.check_uci_stream(ucis)
+    env.finish()
+
+
 # PYTEST
 
 TESTS = ["writer_fairness_results", "writer_fairness_bound", "writer_fairness_malformed", "writer_fairness_stalled",
-         "shared_posting_sweep", "shared_waiting_sweep", "shared_abort_in_build"]
+         "shared_posting_sweep", "shared_waiting_sweep", "shared_abort_in_build", "shared_deadline_sweep"]
 
 
 @pytest.mark.top
