@@ -234,7 +234,7 @@ DCI_CANDS = {
     "al1": Candidate(2, 0, 12, 1, n=64),
     "punct512": Candidate(16, 2, 30, 3, e=300),
 }
-ZERO = Candidate(8, 3, 40, 2)  # CCEs 8 to 15 are zero, found in read-out while the N=512 build runs
+ZERO = Candidate(8, 3, 40, 2)  # CCEs 8 to 15 are zero, so read-out ends it beside an N=512 build
 SPARSE = Candidate(24, 0, 20, 3)  # ten nonzero LLRs, ERASED after rate recovery
 BAD = Candidate(0, 5, 40)  # AL_CODE 5, never built
 # Candidate lists that end in a prepare-time outcome, so the last construction can still run when the job ends
