@@ -354,20 +354,40 @@ module kal_jobq
 
   // RING FETCH INDICES
   // The fetch index is the consumer index plus the jobs of the ring still held, so it restarts from CONSUMER
-  // whenever the ring holds no job.
-  logic [RINGS-1:0][    HELD_W-1:0] held_r;
-  logic [RINGS-1:0][RING_IDX_W-1:0] fetch_index;
-  logic [RINGS-1:0]                 ring_pending;
-  logic [RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
+  // whenever the ring holds no job. Index and base are registered to keep the ring ports out of the address adder.
+  // They lag a BASE or SIZE write by one cycle, which is safe because kal_regs takes those writes only while ENABLE
+  // and BUSY are 0 and commits the next ENABLE write at least two cycles later.
+  logic [RINGS-1:0][           HELD_W-1:0] held_r;
+  logic [RINGS-1:0]                        ring_fetch;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] ring_mask;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] fetch_index_r;
+  logic [RINGS-1:0][AXI_ADDR_W-1:DESC_LSB] ring_base_r;
+  logic [RINGS-1:0]                        ring_pending;
+  logic [RINGS-1:0][       AXI_ADDR_W-1:0] fetch_addr;
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      fetch_index[ring] = (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring])) &
-          RING_IDX_W'(((RING_IDX_W + 1)'(1) << i_ring_size[ring]) - 1'b1);
-      ring_pending[ring] = fetch_index[ring] != i_ring_producer[ring];
-      fetch_addr[ring] = {
-        i_ring_base[ring][AXI_ADDR_W-1:DESC_LSB] + (AXI_ADDR_W - DESC_LSB)'(fetch_index[ring]), DESC_LSB'(0)
-      };
+      ring_mask[ring] = RING_IDX_W'(((RING_IDX_W + 1)'(1) << i_ring_size[ring]) - 1'b1);
+      ring_pending[ring] = fetch_index_r[ring] != i_ring_producer[ring];
+      fetch_addr[ring] = {ring_base_r[ring] + (AXI_ADDR_W - DESC_LSB)'(fetch_index_r[ring]), DESC_LSB'(0)};
+    end
+  end
+
+  // A consumer step and the drop of held_r land in the same cycle, so only a fetch moves the index
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_index_r <= '0;
+    end else begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        fetch_index_r[ring] <= (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring]) + RING_IDX_W'(ring_fetch[ring])) &
+            ring_mask[ring];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_base_r[ring] <= i_ring_base[ring][AXI_ADDR_W-1:DESC_LSB];
     end
   end
 
@@ -434,6 +454,9 @@ module kal_jobq
       end
     end
   end
+
+  assign ring_fetch[RING_HIGH] = fetch_high;
+  assign ring_fetch[RING_LOW]  = fetch_low;
 
   // Entries of jobs that end without kal_srch, with every attempt SKIPPED
   function automatic result_entry_t skipped_entry(input result_entry_t entry, input job_status_e status,
@@ -504,7 +527,7 @@ module kal_jobq
       high_nxt                 = SLOT_ENGINE;
       high_entry_nxt           = '0;
       high_entry_nxt.ring      = 1'(RING_HIGH);
-      high_entry_nxt.index     = fetch_index[RING_HIGH];
+      high_entry_nxt.index     = fetch_index_r[RING_HIGH];
       high_entry_nxt.desc_addr = fetch_addr[RING_HIGH];
     end
 
@@ -512,7 +535,7 @@ module kal_jobq
       low_nxt                 = SLOT_ENGINE;
       low_entry_nxt           = '0;
       low_entry_nxt.ring      = 1'(RING_LOW);
-      low_entry_nxt.index     = fetch_index[RING_LOW];
+      low_entry_nxt.index     = fetch_index_r[RING_LOW];
       low_entry_nxt.desc_addr = fetch_addr[RING_LOW];
     end
 

@@ -700,6 +700,8 @@ module kal_jobq_formal
       // Jobs held per ring
       for (int ring = 0; ring < RINGS; ring++) begin
         assert (producer_r[ring] <= RING_IDX_W'(RING_MASK) && consumer_r[ring] <= RING_IDX_W'(RING_MASK));
+        assert (u_dut.fetch_index_r[ring] == ((consumer_r[ring] + RING_IDX_W'(dut_held[ring])) & RING_MASK));
+        assert (u_dut.ring_base_r[ring] == ring_base[ring][AXI_ADDR_W-1:DESC_LSB]);
         assert (SEQ_W'(dut_held[ring]) == held[ring] + SEQ_W'(desc_in_flight && engine_ring == 1'(ring)));
         assert (SEQ_W'(dut_held[ring]) <= pending[ring]);
         assert (
