@@ -425,6 +425,8 @@ module kal_jobq
   logic                             expire_locked;
   logic                             high_accept;
   logic                             low_accept;
+  logic                             wrote_high_r;  // the writer's last job came from the high ring
+  logic                             low_first;
 
   assign high_abort = high_abort_r || i_abort;
   assign low_abort = low_abort_r || i_abort;
@@ -709,15 +711,18 @@ module kal_jobq
       high_entry_nxt = skipped_entry(high_entry_r, JOB_ABORTED, high_entry_r.attempts);
     end
 
-    // Hand-over to the result writer, high ring first
-    high_accept = high_r == SLOT_FINAL && wr_entry_ready;
+    // Hand-over to the result writer
+    high_accept = high_r == SLOT_FINAL && wr_entry_ready && !low_first;
     low_accept  = low_r == SLOT_FINAL && wr_entry_ready && !high_accept;
     if (high_accept) high_nxt = SLOT_EMPTY;
     if (low_accept) low_nxt = SLOT_EMPTY;
   end
 
+  // The high ring takes the writer first, but a final low-ring job goes next once the writer has taken a high-ring
+  // job. A steady stream of high-ring results would otherwise hold back a UCI result and its CONSUMER step for good.
+  assign low_first      = low_r == SLOT_FINAL && wrote_high_r;
   assign wr_entry_valid = high_r == SLOT_FINAL || low_r == SLOT_FINAL;
-  assign wr_entry       = (high_r == SLOT_FINAL) ? high_entry_r : low_entry_r;
+  assign wr_entry       = (high_r == SLOT_FINAL && !low_first) ? high_entry_r : low_entry_r;
 
   // STATE UPDATE
   always_ff @(posedge clk) begin
@@ -731,6 +736,7 @@ module kal_jobq
       high_abort_r     <= 1'b0;
       low_abort_r      <= 1'b0;
       aborting_r       <= 1'b0;
+      wrote_high_r     <= 1'b0;
       held_r           <= '0;
       cycles_r         <= '0;
       deadline_early_r <= 1'b0;
@@ -748,6 +754,9 @@ module kal_jobq
 
       if (o_abort_done) aborting_r <= 1'b0;
       else if (i_abort) aborting_r <= 1'b1;
+
+      if (high_accept) wrote_high_r <= 1'b1;
+      else if (low_accept) wrote_high_r <= 1'b0;
 
       for (int ring = 0; ring < RINGS; ring++) begin
         held_r[ring] <= held_r[ring] + HELD_W'(rd_start && engine_nxt == ENG_DESC && engine_ring_nxt == 1'(ring)) -

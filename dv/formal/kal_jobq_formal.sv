@@ -57,7 +57,7 @@ module kal_jobq_formal
   localparam int unsigned WAIT_CYCLES = 4;
 
   // Cycles from an abort to the result of the waiting job it ends
-  localparam int unsigned ABORT_BOUND = 109;
+  localparam int unsigned ABORT_BOUND = 128;
 
   // RESET
   logic [1:0] step_r = '0;
@@ -504,8 +504,7 @@ module kal_jobq_formal
   end
 
   // PROGRESS
-  // A ring's head job is timed from the cycle it became the head. The low ring restarts its time at every high-ring
-  // fetch, because a final high-ring job takes the result writer first.
+  // A ring's head job is timed from the cycle it became the head, whatever the other ring does.
   logic [RINGS-1:0][TIMER_W-1:0] head_time_r;
 
   always_ff @(posedge clk) begin
@@ -515,7 +514,6 @@ module kal_jobq_formal
       for (int ring = 0; ring < RINGS; ring++) begin
         head_time_r[ring] <= (held[ring] == '0 || consumer_step[ring]) ? '0 : head_time_r[ring] + 1'b1;
       end
-      if (u_dut.fetch_high) head_time_r[RING_LOW] <= '0;
     end
   end
 
@@ -745,6 +743,7 @@ module kal_jobq_formal
 
       // Result writer
       assert (!wr_busy || (wr_entry.index == consumer_r[wr_entry.ring]));
+      assert (!wr_busy || u_dut.wrote_high_r == (wr_entry.ring == 1'(RING_HIGH)));
       assert (
           wr_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR} &&
                       high_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR} &&
@@ -758,6 +757,7 @@ module kal_jobq_formal
             wr_entry.ring, stepped_r[wr_entry.ring]
         ) && wr_entry.result_addr == wr_base && wr_entry.attempts <= ATT_COUNT_W'(CAND_SMALL) &&
             wr_entry.hits <= wr_entry.attempts);
+        assert (wr_entry.ring == 1'(RING_HIGH) || (wr_entry.attempts == '0 && wr_entry.hits == '0));
         assert (
             u_dut.u_wr.record_end_r == RESULT_BEATS_W'(HEADER_BEATS) +
                 RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts));
@@ -806,8 +806,9 @@ module kal_jobq_formal
   // PROGRESS BOUNDS
   // Each *_left value is an upper bound on the cycles still needed, which falls by at least one every cycle. A read of
   // n beats ends within read_bound(n) cycles of its start, a result of n beats retires within record_bound(n) + 1
-  // cycles of its hand-over to the writer, a waiting job ended by an abort retires within ABORT_BOUND cycles, and a
-  // job at the head of its ring retires within HIGH_HEAD_BOUND or LOW_HEAD_BOUND cycles.
+  // cycles of its hand-over to the writer, a waiting job ended by an abort retires within ABORT_BOUND cycles, a job
+  // at the head of its ring retires within HIGH_HEAD_BOUND or LOW_HEAD_BOUND cycles, and a final low-ring job retires
+  // within LOW_FINAL_BOUND cycles.
   localparam int unsigned HANDSHAKE = AXI_STALL + 1;  // cycles of one handshake at most
   localparam int unsigned BOUND_W = TIMER_W + 2;
 
@@ -829,6 +830,10 @@ module kal_jobq_formal
   logic [               2:0] read_bursts;
   logic [RESULT_BEATS_W-1:0] w_beats_left;
   logic [RESULT_BEATS_W-1:0] slot_total;
+  logic                      wrote_high;
+  logic [       BOUND_W-1:0] low_turn;  // the low slot job may take the writer before the high slot job
+
+  assign wrote_high = u_dut.wrote_high_r;
 
   assign read_bursts = (rd_ar_left == '0) ? 3'd0 : (rd_ar_left > 6'(u_dut.u_rd.ar_beats)) ? 3'd2 : 3'd1;
   assign read_left = (rd_r_left == '0) ? '0 : BOUND_W'(read_bursts) * BOUND_W'(HANDSHAKE) - BOUND_W'(ar_wait_r) +
@@ -848,9 +853,6 @@ module kal_jobq_formal
 
   assign slot_total = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) *
       RESULT_BEATS_W'(high_entry.attempts) + RESULT_BEATS_W'(HIT_BEATS) * RESULT_BEATS_W'(high_entry.hits);
-  assign abort_left = (high_slot == S_FINAL) ? record_left + BOUND_W'(1) + BOUND_W'(record_bound(
-      32'(slot_total)
-  )) : record_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -863,7 +865,9 @@ module kal_jobq_formal
   end
 
   // Work left of the head jobs. A high-ring job in its slot may still wait for the writer's current result, for the
-  // low-ring job in the slot and for one more low-ring job fetched while it waits for its bank.
+  // low-ring job in the slot and for one more low-ring job fetched while it waits for its bank. A low-ring job in its
+  // slot may wait for the writer's current result and for one high-ring result, and for none once it is final and the
+  // writer's last job came from the high ring.
   localparam int unsigned SRCH_LEFT_MAX = SRCH_CYCLES + 1;
   localparam int unsigned ENC_LEFT_MAX = ENC_CYCLES + 1;
   localparam int unsigned WAIT_LEFT_MAX = WAIT_CYCLES + 2;
@@ -878,13 +882,20 @@ module kal_jobq_formal
   localparam int unsigned LOW_RECORD = 1 + record_bound(HEADER_BEATS);
   localparam int unsigned HIGH_RECORD = 1 + record_bound(HEADER_BEATS + (RECORD_BEATS + HIT_BEATS) * CAND_SMALL);
   localparam int unsigned HIGH_HEAD_BOUND = DESC_READ_MAX + CHECK_LEFT + LOW_ENGINE_MAX + 3 * LOW_RECORD + HIGH_RECORD;
-  localparam int unsigned LOW_HEAD_BOUND = DESC_READ_MAX + 1 + PAY_READ_MAX + ENC_LEFT_MAX + HIGH_RECORD +
-      DESC_READ_MAX + CHECK_LEFT + HIGH_RECORD + LOW_RECORD;
+  localparam int unsigned LOW_HEAD_BOUND = LOW_ENGINE_MAX + 2 * HIGH_RECORD + LOW_RECORD;
+  localparam int unsigned LOW_FINAL_BOUND = HIGH_RECORD + 2 * LOW_RECORD;
+
+  assign low_turn = (wrote_high && low_slot != S_EMPTY) ? BOUND_W'(LOW_RECORD) : '0;
+  assign abort_left = (high_slot == S_FINAL) ? record_left + low_turn + BOUND_W'(1) + BOUND_W'(record_bound(
+      32'(slot_total)
+  )) : record_left;
 
   logic               low_in_wait_r;  // a low-ring job was fetched during the current bank wait
   logic [BOUND_W-1:0] low_engine_left;
   logic [BOUND_W-1:0] high_engine_left;
   logic [BOUND_W-1:0] high_slot_left;  // the high slot job up to its retire, other jobs aside
+  logic [BOUND_W-1:0] high_turn_left;  // the high slot job's record ahead of the low slot job
+  logic [BOUND_W-1:0] low_slot_left;
   logic [BOUND_W-1:0] high_head_left;
   logic [BOUND_W-1:0] low_head_left;
   logic               low_on_engine;
@@ -895,6 +906,22 @@ module kal_jobq_formal
   assign high_before_wait = high_slot == S_WAIT ||
       (high_slot == S_ENGINE && engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH, E_DECIDE});
   assign wait_left = (lock_valid_r || lock_stale_r) ? BOUND_W'(1) : BOUND_W'(WAIT_LEFT_MAX) - BOUND_W'(wait_time_r);
+
+  // Final low-ring job, timed from its first final cycle, in the slot and then in the writer
+  logic [TIMER_W-1:0] low_final_time_r;
+  logic [TIMER_W-1:0] low_write_time_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_final_time_r <= '0;
+      low_write_time_r <= '0;
+    end else begin
+      low_final_time_r <= (low_slot == S_FINAL && !u_dut.low_accept) ? low_final_time_r + 1'b1 : '0;
+      if (u_dut.low_accept) low_write_time_r <= low_final_time_r + 1'b1;
+      else if (wr_busy && wr_entry.ring == 1'(RING_LOW)) low_write_time_r <= low_write_time_r + 1'b1;
+      else low_write_time_r <= '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || high_slot != S_WAIT) low_in_wait_r <= 1'b0;
@@ -936,12 +963,19 @@ module kal_jobq_formal
       high_head_left = record_left;
     end else begin
       high_head_left = record_left + high_slot_left;
-      if (high_slot != S_FINAL && low_slot != S_EMPTY) high_head_left = high_head_left + BOUND_W'(LOW_RECORD);
+      if (low_slot != S_EMPTY && (high_slot != S_FINAL || wrote_high))
+        high_head_left = high_head_left + BOUND_W'(LOW_RECORD);
       if (high_before_wait && !low_in_wait_r) high_head_left = high_head_left + BOUND_W'(LOW_RECORD);
     end
 
+    if (low_slot == S_FINAL && (wrote_high || (!wr_busy && high_slot != S_FINAL))) high_turn_left = '0;
+    else if (high_slot inside {S_ENGINE, S_WAIT, S_LOCKED} || (high_slot == S_EMPTY && low_slot == S_FINAL))
+      high_turn_left = BOUND_W'(HIGH_RECORD);
+    else high_turn_left = high_slot_left;
+    low_slot_left = low_engine_left + record_left + high_turn_left + BOUND_W'(LOW_RECORD);
+
     if (wr_busy && wr_entry.ring == 1'(RING_LOW)) low_head_left = record_left;
-    else low_head_left = low_engine_left + record_left + high_slot_left + BOUND_W'(LOW_RECORD);
+    else low_head_left = low_slot_left;
   end
 
 `ifdef KAL_JOBQ_PROGRESS
@@ -990,6 +1024,11 @@ module kal_jobq_formal
       assert (held[RING_HIGH] == '0 || BOUND_W'(head_time_r[RING_HIGH]) + high_head_left <= BOUND_W'(HIGH_HEAD_BOUND));
       progress_head_low :
       assert (held[RING_LOW] == '0 || BOUND_W'(head_time_r[RING_LOW]) + low_head_left <= BOUND_W'(LOW_HEAD_BOUND));
+      progress_low_final :
+      assert (low_slot != S_FINAL || BOUND_W'(low_final_time_r) + low_slot_left <= BOUND_W'(LOW_FINAL_BOUND));
+      progress_low_write :
+      assert (!wr_busy || wr_entry.ring != 1'(RING_LOW) ||
+              BOUND_W'(low_write_time_r) + record_left <= BOUND_W'(LOW_FINAL_BOUND));
     end
   end
 `endif

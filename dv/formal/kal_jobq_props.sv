@@ -43,6 +43,9 @@ module kal_jobq_props
     input logic                   read_idle,
     input logic                   record_start,       // the writer takes a job
     input logic                   record_busy,
+    input logic                   record_ring,        // ring of the writer's job
+    input logic                   offer_ring,         // ring of the job offered to the writer
+    input logic                   low_final,          // the low-ring slot job is final
     input logic                   desc_start,         // descriptor read starts
     input logic                   desc_ring,
     input logic [BEAT_ADDR_W-1:0] desc_addr,
@@ -156,9 +159,28 @@ module kal_jobq_props
         if (held_r[ring] == '0 || o_consumer_step[ring]) head_time_r[ring] <= '0;
         else if (head_time_r[ring] != '1) head_time_r[ring] <= head_time_r[ring] + 1'b1;
       end
-      if (desc_start && desc_ring == 1'(RING_HIGH)) head_time_r[1-RING_HIGH] <= '0;
       if (!abort_wait_r) abort_time_r <= '0;
       else if (abort_time_r != '1) abort_time_r <= abort_time_r + 1'b1;
+    end
+  end
+
+  // HIGH-RING RECORDS AHEAD OF A FINAL LOW-RING JOB
+  // Counted from the first final cycle, with a high-ring record already in the writer at that time.
+  logic       low_final_r;
+  logic [1:0] high_ahead_r;
+  logic [1:0] high_before;
+  logic [1:0] high_ahead;
+
+  assign high_before = low_final_r ? high_ahead_r : 2'(record_busy && record_ring == 1'(RING_HIGH));
+  assign high_ahead  = high_before + 2'(record_start && offer_ring == 1'(RING_HIGH) && high_before != '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_final_r  <= 1'b0;
+      high_ahead_r <= '0;
+    end else begin
+      low_final_r  <= low_final;
+      high_ahead_r <= high_ahead;
     end
   end
 
@@ -179,6 +201,9 @@ module kal_jobq_props
     a_head_progress :
     assert property (@(posedge clk) disable iff (!rst_n) head_time_r[ring] < TIME_W'(HEAD_BOUND));
   end
+
+  a_low_writer_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) low_final |-> high_ahead <= 2'd1);
 
   a_one_report :
   assert property (@(posedge clk) disable iff (!rst_n) !(o_job_retire && o_fetch_error));
@@ -246,6 +271,9 @@ bind kal_jobq kal_jobq_props u_kal_jobq_props (
     .read_idle          (rd_idle),
     .record_start       (u_wr.accept),
     .record_busy        (u_wr.busy_r),
+    .record_ring        (u_wr.entry_r.ring),
+    .offer_ring         (wr_entry.ring),
+    .low_final          (low_r == SLOT_FINAL),
     .desc_start         (rd_start && engine_nxt == ENG_DESC),
     .desc_ring          (engine_ring_nxt),
     .desc_addr          (rd_addr),
