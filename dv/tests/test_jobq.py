@@ -1,3 +1,4 @@
+import itertools
 import logging
 import random
 import struct
@@ -210,6 +211,7 @@ class Encoder:
         self.words = []
         self.stalled = False
         self.started = []
+        self.done_cycle = None
 
     @property
     def idle(self):
@@ -248,6 +250,7 @@ class Encoder:
         if self.remaining <= 0 and len(self.job["words"]) == nwords:
             self.busy = False
             self.done_pulse = True
+            self.done_cycle = self.env.cycle
             self.drain = 10
 
 
@@ -901,6 +904,54 @@ async def jobq_uci_stall(dut):
     env.encoder.stalled = False
     await env.drain()
     assert [r["ring"] for r in env.retired] == [HIGH, LOW] and env.retired[1]["status"] == JOB_OK
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_low_result_turn(dut):
+    """A final UCI result waits for one high-ring result at most, while malformed high-ring jobs keep ending and every
+    write response is slow."""
+    env = await start(dut, seed=16, size=6)
+    b_channel = env.ram.write_if.b_channel
+    b_channel.pause = True
+    env.ram.write(0x30000, bytes(8 * 4))
+    high_jobs = 40
+    high_tags = [0x300 + number for number in range(high_jobs)]
+    env.post(HIGH, pdcch_desc(high_tags[0], 0xA0000, 0x20000, 1, 1, rnti_count=0))
+    env.post(LOW, uci_desc(0x3FF, 0xD0000, 0x30000, 100, 300))
+    env.enable = 1
+    await env.until(lambda: env.encoder.busy, label="UCI encode start")
+    for number in range(1, high_jobs):
+        env.post(HIGH, pdcch_desc(high_tags[number], 0xA0000 + 0x1000 * number, 0x20000, 1, 1, rnti_count=0))
+    await env.until(lambda: env.encoder.done_cycle is not None, label="UCI packet buffered")
+    await env.cycles(100)
+    assert not env.retired, "a result retired while every write response was held"
+    assert any(r[0] == RING_BASE[HIGH] + 64 for r in env.reads), "the next high-ring job was not fetched"
+
+    # One write response every b_gap + 1 cycles from here on
+    b_gap = 40
+    release = env.cycle
+    b_channel.set_pause_generator(itertools.cycle([True] * b_gap + [False]))
+    await env.until(lambda: any(r["ring"] == LOW for r in env.retired), limit=4 * high_jobs * (b_gap + 1),
+                    label="UCI result")
+    uci = [r for r in env.retired if r["ring"] == LOW][0]
+    ahead = [r for r in env.retired if r["ring"] == HIGH and r["cycle"] < uci["cycle"]]
+    dut._log.info("UCI result %d cycles after the release, %d high-ring results ahead", uci["cycle"] - release,
+                  len(ahead))
+    assert len(ahead) <= 1, f"{len(ahead)} high-ring results retired ahead of the final UCI job"
+    assert uci["cycle"] - release <= 2 * (b_gap + 1) + 20, f"UCI result {uci['cycle'] - release} cycles after release"
+    assert env.steps[HIGH] < high_jobs - 10, "the high ring ran dry before the UCI result"
+
+    b_channel.set_pause_generator(None)
+    b_channel.pause = False
+    await env.drain()
+    assert uci["status"] == JOB_OK
+    check_header_only(env, 0x3FF, JOB_OK, MODE_UCI, 0xD0000, e=300, n=1 << uci_log2_n(100, 300, 0),
+                      cycles=uci["cycles"])
+    high = [r for r in env.retired if r["ring"] == HIGH]
+    assert [r["status"] for r in high] == [JOB_MALFORMED] * high_jobs
+    for number, tag in enumerate(high_tags):
+        check_header_only(env, tag, JOB_MALFORMED, MODE_PDCCH, 0xA0000 + 0x1000 * number)
     env.finish_checks()
 
 
