@@ -360,6 +360,8 @@ module kal_jobq
   logic [RINGS-1:0][           HELD_W-1:0] held_r;
   logic [RINGS-1:0]                        ring_fetch;
   logic [RINGS-1:0][       RING_IDX_W-1:0] ring_mask;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] index_held;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] index_fetched;
   logic [RINGS-1:0][       RING_IDX_W-1:0] fetch_index_r;
   logic [RINGS-1:0][AXI_ADDR_W-1:DESC_LSB] ring_base_r;
   logic [RINGS-1:0]                        ring_pending;
@@ -368,19 +370,21 @@ module kal_jobq
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_mask[ring] = RING_IDX_W'(((RING_IDX_W + 1)'(1) << i_ring_size[ring]) - 1'b1);
+      index_held[ring] = (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring])) & ring_mask[ring];
+      index_fetched[ring] = (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring]) + 1'b1) & ring_mask[ring];
       ring_pending[ring] = fetch_index_r[ring] != i_ring_producer[ring];
       fetch_addr[ring] = {ring_base_r[ring] + (AXI_ADDR_W - DESC_LSB)'(fetch_index_r[ring]), DESC_LSB'(0)};
     end
   end
 
-  // A consumer step and the drop of held_r land in the same cycle, so only a fetch moves the index
+  // A consumer step and the drop of held_r land in the same cycle, so only a fetch moves the index. Both sums are
+  // ready before the fetch decision, which keeps the PRODUCER compare out of the adder.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_index_r <= '0;
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
-        fetch_index_r[ring] <= (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring]) + RING_IDX_W'(ring_fetch[ring])) &
-            ring_mask[ring];
+        fetch_index_r[ring] <= ring_fetch[ring] ? index_fetched[ring] : index_held[ring];
       end
     end
   end
