@@ -354,20 +354,44 @@ module kal_jobq
 
   // RING FETCH INDICES
   // The fetch index is the consumer index plus the jobs of the ring still held, so it restarts from CONSUMER
-  // whenever the ring holds no job.
-  logic [RINGS-1:0][    HELD_W-1:0] held_r;
-  logic [RINGS-1:0][RING_IDX_W-1:0] fetch_index;
-  logic [RINGS-1:0]                 ring_pending;
-  logic [RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
+  // whenever the ring holds no job. Index and base are registered to keep the ring ports out of the address adder.
+  // They lag a BASE or SIZE write by one cycle, which is safe because kal_regs takes those writes only while ENABLE
+  // and BUSY are 0 and commits the next ENABLE write at least two cycles later.
+  logic [RINGS-1:0][           HELD_W-1:0] held_r;
+  logic [RINGS-1:0]                        ring_fetch;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] ring_mask;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] index_held;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] index_fetched;
+  logic [RINGS-1:0][       RING_IDX_W-1:0] fetch_index_r;
+  logic [RINGS-1:0][AXI_ADDR_W-1:DESC_LSB] ring_base_r;
+  logic [RINGS-1:0]                        ring_pending;
+  logic [RINGS-1:0][       AXI_ADDR_W-1:0] fetch_addr;
 
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
-      fetch_index[ring] = (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring])) &
-          RING_IDX_W'(((RING_IDX_W + 1)'(1) << i_ring_size[ring]) - 1'b1);
-      ring_pending[ring] = fetch_index[ring] != i_ring_producer[ring];
-      fetch_addr[ring] = {
-        i_ring_base[ring][AXI_ADDR_W-1:DESC_LSB] + (AXI_ADDR_W - DESC_LSB)'(fetch_index[ring]), DESC_LSB'(0)
-      };
+      ring_mask[ring] = RING_IDX_W'(((RING_IDX_W + 1)'(1) << i_ring_size[ring]) - 1'b1);
+      index_held[ring] = (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring])) & ring_mask[ring];
+      index_fetched[ring] = (i_ring_consumer[ring] + RING_IDX_W'(held_r[ring]) + 1'b1) & ring_mask[ring];
+      ring_pending[ring] = fetch_index_r[ring] != i_ring_producer[ring];
+      fetch_addr[ring] = {ring_base_r[ring] + (AXI_ADDR_W - DESC_LSB)'(fetch_index_r[ring]), DESC_LSB'(0)};
+    end
+  end
+
+  // A consumer step and the drop of held_r land in the same cycle, so only a fetch moves the index. Both sums are
+  // ready before the fetch decision, which keeps the PRODUCER compare out of the adder.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_index_r <= '0;
+    end else begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        fetch_index_r[ring] <= ring_fetch[ring] ? index_fetched[ring] : index_held[ring];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_base_r[ring] <= i_ring_base[ring][AXI_ADDR_W-1:DESC_LSB];
     end
   end
 
@@ -405,6 +429,8 @@ module kal_jobq
   logic                             expire_locked;
   logic                             high_accept;
   logic                             low_accept;
+  logic                             wrote_high_r;  // the writer's last job came from the high ring
+  logic                             low_first;
 
   assign high_abort = high_abort_r || i_abort;
   assign low_abort = low_abort_r || i_abort;
@@ -434,6 +460,9 @@ module kal_jobq
       end
     end
   end
+
+  assign ring_fetch[RING_HIGH] = fetch_high;
+  assign ring_fetch[RING_LOW]  = fetch_low;
 
   // Entries of jobs that end without kal_srch, with every attempt SKIPPED
   function automatic result_entry_t skipped_entry(input result_entry_t entry, input job_status_e status,
@@ -504,7 +533,7 @@ module kal_jobq
       high_nxt                 = SLOT_ENGINE;
       high_entry_nxt           = '0;
       high_entry_nxt.ring      = 1'(RING_HIGH);
-      high_entry_nxt.index     = fetch_index[RING_HIGH];
+      high_entry_nxt.index     = fetch_index_r[RING_HIGH];
       high_entry_nxt.desc_addr = fetch_addr[RING_HIGH];
     end
 
@@ -512,7 +541,7 @@ module kal_jobq
       low_nxt                 = SLOT_ENGINE;
       low_entry_nxt           = '0;
       low_entry_nxt.ring      = 1'(RING_LOW);
-      low_entry_nxt.index     = fetch_index[RING_LOW];
+      low_entry_nxt.index     = fetch_index_r[RING_LOW];
       low_entry_nxt.desc_addr = fetch_addr[RING_LOW];
     end
 
@@ -686,15 +715,18 @@ module kal_jobq
       high_entry_nxt = skipped_entry(high_entry_r, JOB_ABORTED, high_entry_r.attempts);
     end
 
-    // Hand-over to the result writer, high ring first
-    high_accept = high_r == SLOT_FINAL && wr_entry_ready;
+    // Hand-over to the result writer
+    high_accept = high_r == SLOT_FINAL && wr_entry_ready && !low_first;
     low_accept  = low_r == SLOT_FINAL && wr_entry_ready && !high_accept;
     if (high_accept) high_nxt = SLOT_EMPTY;
     if (low_accept) low_nxt = SLOT_EMPTY;
   end
 
+  // The high ring takes the writer first, but a final low-ring job goes next once the writer has taken a high-ring
+  // job. A steady stream of high-ring results would otherwise hold back a UCI result and its CONSUMER step for good.
+  assign low_first      = low_r == SLOT_FINAL && wrote_high_r;
   assign wr_entry_valid = high_r == SLOT_FINAL || low_r == SLOT_FINAL;
-  assign wr_entry       = (high_r == SLOT_FINAL) ? high_entry_r : low_entry_r;
+  assign wr_entry       = (high_r == SLOT_FINAL && !low_first) ? high_entry_r : low_entry_r;
 
   // STATE UPDATE
   always_ff @(posedge clk) begin
@@ -708,6 +740,7 @@ module kal_jobq
       high_abort_r     <= 1'b0;
       low_abort_r      <= 1'b0;
       aborting_r       <= 1'b0;
+      wrote_high_r     <= 1'b0;
       held_r           <= '0;
       cycles_r         <= '0;
       deadline_early_r <= 1'b0;
@@ -725,6 +758,9 @@ module kal_jobq
 
       if (o_abort_done) aborting_r <= 1'b0;
       else if (i_abort) aborting_r <= 1'b1;
+
+      if (high_accept) wrote_high_r <= 1'b1;
+      else if (low_accept) wrote_high_r <= 1'b0;
 
       for (int ring = 0; ring < RINGS; ring++) begin
         held_r[ring] <= held_r[ring] + HELD_W'(rd_start && engine_nxt == ENG_DESC && engine_ring_nxt == 1'(ring)) -
