@@ -1109,6 +1109,13 @@ that kal_jobq holds (in its slot or in the writer, at most two). It therefore
 restarts from CONSUMER whenever the ring holds no job, and a change of
 PRODUCER counts from the next cycle.
 
+The index and the ring base are kept in registers, so the descriptor address
+adder starts from flops. A consumer step lowers the held count in the cycle
+CONSUMER rises, so the index moves only at a fetch. Both the held and the
+fetched sums are formed ahead of the fetch decision, which only selects one.
+BASE and SIZE reach the adder one cycle late, which is safe because kal_regs
+takes them only while ENABLE and BUSY are 0.
+
 .. list-table:: Engine phases
    :header-rows: 1
    :widths: 18 82
@@ -1162,7 +1169,11 @@ write response.
 Result writer
 ~~~~~~~~~~~~~
 
-The writer takes one finished job at a time. The record is
+The writer takes one finished job at a time, the high slot's job first, but
+the low slot's final job goes first when the writer's previous job came from
+the high ring. A UCI result therefore waits behind one high-ring record at
+most, even while malformed high-ring jobs end faster than their records are
+written. The record is
 4 + 2 ATTEMPTS + 4 HITS beats long (at most 292), and it is cut into bursts
 of at most 16 beats that end at each 4 KB page. Three copies of the same
 split run on the AW channel, on the W channel (for ``wlast``) and on the B

@@ -302,6 +302,12 @@ the engine takes work in this order:
 A PDCCH job with a candidate count of 0 and a job that is malformed do not wait
 for a bank. They end at once and write their header.
 
+Results are written one job at a time. When a high-ring job and a low-ring job
+both wait for their result write, the high-ring job goes first, unless the
+previous result write was for the high ring. A low-ring job with a final
+status therefore waits for at most one high-ring result write, including one
+already in progress.
+
 PDCCH and PBCH jobs
 ~~~~~~~~~~~~~~~~~~~
 

@@ -21,6 +21,13 @@ A test is named here as file and cocotb test, for example
 from one node per build configuration, and the top-level tests from one node
 per test (``test_top.py::test_kal_top[corners]``).
 
+Every seed runs in its own folder ``run/<module>.<filter>/seed_<seed>/`` of
+its build, which holds its log ``sim_<seed>.log``, its results and its
+coverage data. A failing run names the seed, the failing cocotb tests, the log
+and a replay command. ``KAL_SEED=<seed> python -m pytest '<node>'``, run from
+the repository root, runs that node on the one seed, and the test fails when
+the seed is none of its own.
+
 Reference model and peers
 -------------------------
 
@@ -313,6 +320,21 @@ becomes READY does so during UCI encoding, because after a UCI job the engine
 waits for its packet and a waiting job blocks its own ring. The check allows 8
 cycles after a PRODUCER write or a ``tlast``.
 
+``test_top_fair.py`` checks the fairness of the result writer and the
+construction unit that kal_srch and kal_enc share. In the writer tests every
+write response is held 300 cycles. A UCI job finishes encoding while the
+writer is busy, and 40 high-ring jobs that end at once follow it (malformed
+descriptors of eight kinds, and in two tests eight descriptor read errors
+among them). From the first cycle of the UCI packet at most one high-ring
+record may begin before the UCI record, its last write response must come
+within 1,092 cycles, and LOW_CONSUMER must read 1 within 1,124 cycles. Every
+record is compared with the model. The shared tests sweep the UCI start
+against decode prepares in four ways: the UCI job is published from 300
+cycles before to 600 cycles after a decode job, a waiting decode job's slot
+completes during UCI encodes, CTRL.ABORT is written in a UCI build at
+N = 1,024, and a bank expires under a running PDCCH job with a UCI job queued
+behind it. Every result and packet is compared with the model.
+
 Requirement targets
 -------------------
 
@@ -514,12 +536,12 @@ waiting job sees its bank, a later slot or the wait limit within 4 cycles.
      - Descriptors are read in ring order below PRODUCER, each once, and
        every fetched job retires within the bounds below.
    * - Abort of a waiting job
-     - The job stops waiting at once, retires ABORTED within 109 cycles, and
+     - The job stops waiting at once, retires ABORTED within 128 cycles, and
        the abort completes only after it.
    * - Progress
      - A high-ring job retires within 267 cycles of reaching the head. A
-       low-ring job retires within 284 cycles of reaching the head or of the
-       last high-ring descriptor fetch, whichever is later.
+       low-ring job retires within 177 cycles of reaching the head, whatever
+       the high ring does, and within 93 cycles of its final status.
 
 The safety task proves the first four properties with about 60 invariants
 that tie the engine, the slots, the read engine and the result writer to the
@@ -708,7 +730,13 @@ and the unmutated runs of their tests go through one queue, and every row of a
 test that fails unmutated is reported as such. In CI the unmutated result of
 each test is taken from the junit file of the coverage run. A build error or a
 wall-clock time-out is never a kill, while the testbench's own cycle watchdog
-is.
+is. A row counts as killed only when a cocotb test of its run failed on a
+check, which is a testbench assertion, a cycle watchdog, a simulated-time
+limit or an RTL assertion. A test that fails otherwise, such as on a Python
+exception or a simulator crash, is reported as failed without a check and
+fails the run. A row whose line is gone or that does not build fails the run
+until it is taken out of the table. The cause of each row is written to
+``build/mutants/results.csv``.
 
 - Row 13 left the table because a later timing fix removed its line, and a
   second draw with a new seed added rows 31 and 32, so the table has 31 rows.
@@ -726,27 +754,42 @@ In the last run every other row was killed by its test.
 Gate-level simulation
 ---------------------
 
-``make gls`` checks the netlist of ``make synth`` and is kept out of CI
-because of its run time and memory. It has not completed yet (see the known
-issues of the README).
+The netlist of ``make synth`` flattens to 2.3 million gates at 10.5 GB, which
+no simulator on our build machine finished, so we run the gate-level checks on
+the unit netlists of ``make synth-unit``, as the sign-off allows. ``make
+gls-top-full`` and ``make gls-reset-top`` keep the whole-block runs for a
+larger machine. Every target is kept out of CI and fails when a tool, the cell
+models or a netlist is missing.
 
 - For Verilator, Yosys maps each standard cell back to plain gates and flops
-  from its Liberty function, then flattens the netlist and splits its buses.
-  The SRAM macros are simulated with our own models.
-- The top-level test ``dv/gls/test_gls_top.py`` runs one PDCCH job at list
-  size 8 with four candidates, whose attempts end HIT, NO_HIT, EARLY_STOP and
-  HIT, and checks it bit exact against the model with the top-level
-  scoreboard. It asserts that the expected result holds all three statuses.
-  On the RTL it passes, and it fails when one expected metric is raised by 1.
-- The reset check ``kal_gls_reset_tb`` runs on Icarus with the PDK cell
-  models and no specify blocks, starting from X. Inputs stay X during reset,
-  except the valids that AXI requires low. Every ready, valid and interrupt
-  output must be low from the first edge in reset and known on every cycle
-  after it, and an AXI4-Lite read in the first cycle after reset and a read of
-  every register word must return known data. The macro models' assertions
-  are rewritten as clocked immediate assertions for Icarus.
+  from its Liberty function, then flattens the unit and splits its buses. The
+  SRAM macros are simulated with our own models.
+- ``make gls-reset`` runs ``dv/gls/test_gls_reset.py`` on Icarus with the PDK
+  cell models and no specify blocks, on kal_regs, kal_jobq, kal_enc and
+  kal_llr_in (``UNIT=<unit>`` runs one). In reset every input is X except the
+  AXI valids, which are held low. With the release, ready inputs and inputs
+  from neighbouring units take idle values, and external data stays X while
+  its valid is low. Block control outputs must be low from the first edge in
+  reset and known on every cycle after it, and outputs to neighbouring units
+  must be known after reset. On kal_regs a read in the first cycle after reset
+  and a read of every register word must return known data. The macro models'
+  assertions are rewritten as clocked immediate assertions for Icarus, and a
+  failed one fails the run.
+- ``make gls-top`` runs the PDCCH job of ``dv/gls/test_gls_top.py`` on kal_top
+  from RTL with each group of ``GLS_TOP_GROUPS`` replaced by flat unit
+  netlists (``GROUP=kal_regs,kal_jobq`` runs one). The job runs at list size 8
+  with four candidates whose attempts end HIT, NO_HIT, EARLY_STOP and HIT, and
+  it is checked bit exact against the model with the top-level scoreboard.
+  slang first checks that kal_top instantiates each unit at the parameters of
+  its netlist, and lint stays on, so a width mismatch at a netlist port fails
+  the build.
 - ``make gls-unit UNIT=<unit> TEST=<module>`` runs a unit netlist under that
   unit's own cocotb tests, where they touch ports only.
+
+The reset check was shown to fail when reset is released before the first
+clock edge and when the neighbour inputs are left X after reset. It takes the
+idle values of the neighbour inputs on trust, and the address assertions of
+the macro models are gated by their enable, so an X enable passes them.
 
 Not run in CI
 -------------
@@ -772,5 +815,5 @@ Not run in CI
      - The OpenROAD flow per block is a release step, not a landing step, and
        needs the PDK.
    * - make gls
-     - The flat netlist needs more than 10 GB and hours of simulation, and it
-       needs the PDK.
+     - Gate-level simulation of the unit netlists takes hours beside other
+       work, and it needs the PDK.
