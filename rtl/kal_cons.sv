@@ -7,16 +7,24 @@ module kal_cons
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    input  logic                       i_build,
-    input  logic         [    N_W-1:0] i_k,        // information bits with CRC, without PC bits
-    input  logic         [    E_W-1:0] i_e,
-    input  logic         [LOG_N_W-1:0] i_log2_n,
-    input  logic         [        1:0] i_n_pc,     // 0 or 3
-    input  logic                       i_n_pc_wm,  // 0 or 1
-    input  logic                       i_crc_il,   // CRC interleaving, K up to 164
+    input  logic                       i_srch_build,
+    input  logic         [    N_W-1:0] i_srch_k,        // information bits with CRC, without PC bits
+    input  logic         [    E_W-1:0] i_srch_e,
+    input  logic         [LOG_N_W-1:0] i_srch_log2_n,
+    input  logic         [        1:0] i_srch_n_pc,     // 0 or 3
+    input  logic                       i_srch_n_pc_wm,  // 0 or 1
+    input  logic                       i_srch_crc_il,   // CRC interleaving, K up to 164
+    input  logic                       i_srch_swap,
+    input  logic                       i_enc_build,
+    input  logic         [    N_W-1:0] i_enc_k,
+    input  logic         [    E_W-1:0] i_enc_e,
+    input  logic         [LOG_N_W-1:0] i_enc_log2_n,
+    input  logic         [        1:0] i_enc_n_pc,
+    input  logic                       i_enc_n_pc_wm,
+    input  logic                       i_enc_crc_il,
+    input  logic                       i_enc_swap,
     output logic                       o_busy,
     output logic                       o_built,
-    input  logic                       i_swap,
     output cons_tables_t               o_tables
 );
 
@@ -113,6 +121,27 @@ module kal_cons
     ST_DRAIN2 = 3'd5,
     ST_FINISH = 3'd4
   } state_e;
+
+  // REQUEST SELECTION
+  // Decode and UCI jobs never overlap and the parameters are sampled only with a build pulse, so the encoder's
+  // parameters are taken in the cycle of its own build pulse and the job engine's otherwise.
+  logic               build;
+  logic               swap;
+  logic [    N_W-1:0] build_k;
+  logic [    E_W-1:0] build_e;
+  logic [LOG_N_W-1:0] build_log2_n;
+  logic [        1:0] build_n_pc;
+  logic               build_n_pc_wm;
+  logic               build_crc_il;
+
+  assign build         = i_srch_build | i_enc_build;
+  assign swap          = i_srch_swap | i_enc_swap;
+  assign build_k       = i_enc_build ? i_enc_k : i_srch_k;
+  assign build_e       = i_enc_build ? i_enc_e : i_srch_e;
+  assign build_log2_n  = i_enc_build ? i_enc_log2_n : i_srch_log2_n;
+  assign build_n_pc    = i_enc_build ? i_enc_n_pc : i_srch_n_pc;
+  assign build_n_pc_wm = i_enc_build ? i_enc_n_pc_wm : i_srch_n_pc_wm;
+  assign build_crc_il  = i_enc_build ? i_enc_crc_il : i_srch_crc_il;
 
   // PARAMETERS OF THE BUILD
   state_e                 state_r;
@@ -392,7 +421,7 @@ module kal_cons
   logic             better;
   logic   [K_W-1:0] crc_kept;
 
-  assign accept    = (state_r == ST_IDLE) && i_build;
+  assign accept    = (state_r == ST_IDLE) && build;
   assign setup     = (state_r == ST_SETUP);
   assign walk_done = walk_issue && (walk_last || walk_full) && (crc_last || !crc_il_r);
   assign better    = lane_best_found && (!best_found_r || lane_best_weight < best_weight_r);
@@ -444,12 +473,12 @@ module kal_cons
       state_r <= state_nxt;
 
       // parameters
-      k_r <= accept ? i_k : k_r;
-      e_r <= accept ? i_e : e_r;
-      log2_n_r <= accept ? i_log2_n : log2_n_r;
-      n_pc_r <= accept ? i_n_pc : n_pc_r;
-      pc_wm_r <= accept ? i_n_pc_wm && (i_n_pc != '0) : pc_wm_r;
-      crc_il_r <= accept ? i_crc_il : crc_il_r;
+      k_r <= accept ? build_k : k_r;
+      e_r <= accept ? build_e : e_r;
+      log2_n_r <= accept ? build_log2_n : log2_n_r;
+      n_pc_r <= accept ? build_n_pc : n_pc_r;
+      pc_wm_r <= accept ? build_n_pc_wm && (build_n_pc != '0) : pc_wm_r;
+      crc_il_r <= accept ? build_crc_il : crc_il_r;
       n_r <= setup ? N_W'(n_wide) : n_r;
       target_r <= setup ? k_r + N_W'(n_pc_r) : target_r;
       pc_first_r <= setup ? k_r + N_W'(pc_wm_r) : pc_first_r;
@@ -459,8 +488,8 @@ module kal_cons
       low_range_r <= !setup ? low_range_r : (rm_mode == RM_PUNCTURE) ? low_range : '0;
 
       // double buffer
-      cur_sel_r <= i_swap ? !cur_sel_r : cur_sel_r;
-      built_r <= (state_r == ST_FINISH) || (built_r && !i_swap && !accept);
+      cur_sel_r <= swap ? !cur_sel_r : cur_sel_r;
+      built_r <= (state_r == ST_FINISH) || (built_r && !swap && !accept);
 
       // reliability walk
       step_r <= setup ? '0 : walk_issue ? step_r + STEP_W'(1) : step_r;
@@ -493,13 +522,16 @@ module kal_cons
     else $fatal(1, "kal_cons: LOG_N_MAX out of range");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) i_build |-> !o_busy);
-  assert property (@(posedge clk) disable iff (!rst_n) i_swap |-> !o_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_srch_build && i_enc_build));
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_srch_swap && i_enc_swap));
+  assert property (@(posedge clk) disable iff (!rst_n) build |-> !o_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> !o_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_build |-> i_log2_n >= LOG_N_W'(LOG_N_MIN) && i_log2_n <= LOG_N_W'(LOG_N_MAX));
-  assert property (@(posedge clk) disable iff (!rst_n) i_build |-> 32'(i_k) + 32'(i_n_pc) <= 32'(1) << i_log2_n);
-  assert property (@(posedge clk) disable iff (!rst_n) i_build && i_crc_il |-> i_k <= N_W'(K_MAX_DL));
-  assert property (@(posedge clk) disable iff (!rst_n) i_build |-> i_n_pc == 2'd0 || i_n_pc == 2'd3);
+      build |-> build_log2_n >= LOG_N_W'(LOG_N_MIN) && build_log2_n <= LOG_N_W'(LOG_N_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build |-> 32'(build_k) + 32'(build_n_pc) <= 32'(1) << build_log2_n);
+  assert property (@(posedge clk) disable iff (!rst_n) build && build_crc_il |-> build_k <= N_W'(K_MAX_DL));
+  assert property (@(posedge clk) disable iff (!rst_n) build |-> build_n_pc == 2'd0 || build_n_pc == 2'd3);
   assert property (@(posedge clk) disable iff (!rst_n) state_r == ST_FINISH |-> count_r >= target_r);
 `endif
 

@@ -451,19 +451,6 @@ module kal_top
   );
 
   // CONSTRUCTION
-  // Decode and UCI jobs never overlap, and kal_cons samples its parameters only with a build pulse, so the
-  // encoder's parameters are selected in the cycle of its own build pulse.
-  logic                       cons_build;
-  logic         [    N_W-1:0] cons_k;
-  logic         [    E_W-1:0] cons_e;
-  logic         [LOG_N_W-1:0] cons_log2_n;
-  logic         [        1:0] cons_n_pc;
-  logic                       cons_n_pc_wm;
-  logic                       cons_crc_il;
-  logic                       cons_busy;
-  logic                       cons_built;
-  logic                       cons_swap;
-  cons_tables_t               cons_tables;
   logic                       srch_cons_build;
   logic         [    N_W-1:0] srch_cons_k;
   logic         [    E_W-1:0] srch_cons_e;
@@ -480,30 +467,32 @@ module kal_top
   logic                       enc_cons_n_pc_wm;
   logic                       enc_cons_crc_il;
   logic                       enc_cons_swap;
-
-  assign cons_build   = srch_cons_build | enc_cons_build;
-  assign cons_swap    = srch_cons_swap | enc_cons_swap;
-  assign cons_k       = enc_cons_build ? enc_cons_k : srch_cons_k;
-  assign cons_e       = enc_cons_build ? enc_cons_e : srch_cons_e;
-  assign cons_log2_n  = enc_cons_build ? enc_cons_log2_n : srch_cons_log2_n;
-  assign cons_n_pc    = enc_cons_build ? enc_cons_n_pc : srch_cons_n_pc;
-  assign cons_n_pc_wm = enc_cons_build ? enc_cons_n_pc_wm : srch_cons_n_pc_wm;
-  assign cons_crc_il  = enc_cons_build ? enc_cons_crc_il : srch_cons_crc_il;
+  logic                       cons_busy;
+  logic                       cons_built;
+  cons_tables_t               cons_tables;
 
   kal_cons u_cons (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_build  (cons_build),
-      .i_k      (cons_k),
-      .i_e      (cons_e),
-      .i_log2_n (cons_log2_n),
-      .i_n_pc   (cons_n_pc),
-      .i_n_pc_wm(cons_n_pc_wm),
-      .i_crc_il (cons_crc_il),
-      .o_busy   (cons_busy),
-      .o_built  (cons_built),
-      .i_swap   (cons_swap),
-      .o_tables (cons_tables)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_srch_build  (srch_cons_build),
+      .i_srch_k      (srch_cons_k),
+      .i_srch_e      (srch_cons_e),
+      .i_srch_log2_n (srch_cons_log2_n),
+      .i_srch_n_pc   (srch_cons_n_pc),
+      .i_srch_n_pc_wm(srch_cons_n_pc_wm),
+      .i_srch_crc_il (srch_cons_crc_il),
+      .i_srch_swap   (srch_cons_swap),
+      .i_enc_build   (enc_cons_build),
+      .i_enc_k       (enc_cons_k),
+      .i_enc_e       (enc_cons_e),
+      .i_enc_log2_n  (enc_cons_log2_n),
+      .i_enc_n_pc    (enc_cons_n_pc),
+      .i_enc_n_pc_wm (enc_cons_n_pc_wm),
+      .i_enc_crc_il  (enc_cons_crc_il),
+      .i_enc_swap    (enc_cons_swap),
+      .o_busy        (cons_busy),
+      .o_built       (cons_built),
+      .o_tables      (cons_tables)
   );
 
   // DECODER CORE
@@ -636,8 +625,6 @@ module kal_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) !(srch_cons_build && enc_cons_build));
-  assert property (@(posedge clk) disable iff (!rst_n) !(srch_cons_swap && enc_cons_swap));
   assert property (@(posedge clk) disable iff (!rst_n) srch_start |-> lock_valid && srch_bank == lock_bank);
   assert property (@(posedge clk) disable iff (!rst_n) !srch_idle |-> lock_valid && rd_bank == lock_bank);
   assert property (@(posedge clk) disable iff (!rst_n) core_start |-> !cons_busy && rrec_idle);
