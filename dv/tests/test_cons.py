@@ -170,36 +170,67 @@ def split_tables(value):
     }
 
 
+PORTS = ("srch", "enc")
+FIELDS = ["k", "e", "log2_n", "n_pc", "n_pc_wm", "crc_il"]
+# Valid requests that differ from each other in every field, held on the ports when they should not be used
+DECOYS = [
+    dict(k=17, e=40, log2_n=5, n_pc=3, n_pc_wm=1, crc_il=0),
+    dict(k=30, e=100, log2_n=6, n_pc=0, n_pc_wm=0, crc_il=1),
+]
+
+
+def tables_of(case):
+    frozen, pc = construct(case["k"], case["e"], 1 << case["log2_n"], case["n_pc"], case["n_pc_wm"])
+    return frozen, pc, crc_order(case["k"], case["crc_il"])
+
+
+def decoy_for(case, skip=None):
+    """A decoy whose tables differ from those of case (and of skip), so a build from the wrong values shows."""
+    for decoy in DECOYS:
+        if tables_of(decoy) != tables_of(case) and (skip is None or tables_of(decoy) != tables_of(skip)):
+            return decoy
+    raise AssertionError(f"no decoy differs from {case}")
+
+
+def drive(dut, port, case):
+    for name in FIELDS:
+        getattr(dut, f"i_{port}_{name}").value = case[name]
+
+
+def other(port):
+    return PORTS[1 - PORTS.index(port)]
+
+
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     dut.rst_n.value = 0
-    dut.i_build.value = 0
-    dut.i_swap.value = 0
-    dut.i_k.value = 0
-    dut.i_e.value = 0
-    dut.i_log2_n.value = 5
-    dut.i_n_pc.value = 0
-    dut.i_n_pc_wm.value = 0
-    dut.i_crc_il.value = 0
+    for port in PORTS:
+        getattr(dut, f"i_{port}_build").value = 0
+        getattr(dut, f"i_{port}_swap").value = 0
+        drive(dut, port, dict(k=0, e=0, log2_n=5, n_pc=0, n_pc_wm=0, crc_il=0))
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
 
 
-async def build(dut, case):
-    """Pulse i_build, wait for o_built and return the cycles it took."""
+async def pulse_build(dut, case, port):
+    """One-cycle build pulse on one port while the other port holds a decoy. Both ports hold decoys afterwards,
+    since the parameters must be taken in the pulse cycle only."""
+    decoy = decoy_for(case)
+    drive(dut, port, case)
+    drive(dut, other(port), decoy)
+    getattr(dut, f"i_{port}_build").value = 1
+    await FallingEdge(dut.clk)
+    getattr(dut, f"i_{port}_build").value = 0
+    drive(dut, port, decoy)
+
+
+async def build(dut, case, port="srch"):
+    """Pulse a build on one port, wait for o_built and return the cycles it took."""
     await FallingEdge(dut.clk)
     assert int(dut.o_busy.value) == 0
-    dut.i_build.value = 1
-    dut.i_k.value = case["k"]
-    dut.i_e.value = case["e"]
-    dut.i_log2_n.value = case["log2_n"]
-    dut.i_n_pc.value = case["n_pc"]
-    dut.i_n_pc_wm.value = case["n_pc_wm"]
-    dut.i_crc_il.value = case["crc_il"]
-    await FallingEdge(dut.clk)
-    dut.i_build.value = 0
+    await pulse_build(dut, case, port)
     cycles = 1
     while int(dut.o_built.value) == 0:
         assert int(dut.o_busy.value) == 1, "build stopped without o_built"
@@ -209,11 +240,11 @@ async def build(dut, case):
     return cycles
 
 
-async def swap(dut):
+async def swap(dut, port="srch"):
     await FallingEdge(dut.clk)
-    dut.i_swap.value = 1
+    getattr(dut, f"i_{port}_swap").value = 1
     await FallingEdge(dut.clk)
-    dut.i_swap.value = 0
+    getattr(dut, f"i_{port}_swap").value = 0
     assert int(dut.o_built.value) == 0
 
 
@@ -240,15 +271,21 @@ async def construction_matches_reference(dut):
     await start(dut)
     cases = all_cases()
     kinds = {}
+    ports = {}
     worst = 0
-    for case in cases:
-        cycles = await build(dut, case)
+    for i, case in enumerate(cases):
+        # every pairing of build port and swap port
+        build_port, swap_port = PORTS[i % 2], PORTS[(i // 2) % 2]
+        cycles = await build(dut, case, build_port)
         worst = max(worst, cycles) if case["log2_n"] == LOG_N_MAX else worst
-        await swap(dut)
+        await swap(dut, swap_port)
         check_tables(split_tables(int(dut.o_tables.value)), case)
         kind = rate_matching(case) + ("/pc" if case["n_pc"] else "")
         kinds[kind] = kinds.get(kind, 0) + 1
+        ports[(build_port, swap_port)] = ports.get((build_port, swap_port), 0) + 1
     dut._log.info(f"{len(cases)} constructions {kinds}, longest build at N={1 << LOG_N_MAX} {worst} cycles")
+    dut._log.info(f"build and swap ports {ports}")
+    assert len(ports) == 4
     for kind in ["repeat", "puncture", "shorten", "repeat/pc", "puncture/pc", "shorten/pc"]:
         assert kinds.get(kind, 0) > 0, f"no {kind} case"
     assert 0 < worst <= BUILD_CYCLES_MAX
@@ -259,12 +296,13 @@ async def repetition_matches_py3gpp_ranking(dut):
     """Without pre-freezing, the information set equals py3gpp generate_5g_ranking."""
     await start(dut)
     rng = random.Random(0x5EED)
-    for _ in range(24):
+    for i in range(24):
         log2_n = rng.randrange(5, LOG_N_MAX + 1)
         n = 1 << log2_n
         k = rng.randrange(1, min(n, K_MAX_DL) + 1)
-        await build(dut, dict(k=k, e=n + rng.randrange(0, 3 * n), log2_n=log2_n, n_pc=0, n_pc_wm=0, crc_il=0))
-        await swap(dut)
+        case = dict(k=k, e=n + rng.randrange(0, 3 * n), log2_n=log2_n, n_pc=0, n_pc_wm=0, crc_il=0)
+        await build(dut, case, PORTS[i % 2])
+        await swap(dut, PORTS[i % 2])
         tables = split_tables(int(dut.o_tables.value))
         _, info = generate_5g_ranking(k, n)
         assert [i for i in range(n) if not tables["frozen"][i]] == [int(i) for i in info], f"K={k} N={n}"
@@ -281,17 +319,13 @@ async def double_buffer_holds_current(dut):
     current = int(dut.o_tables.value)
 
     await FallingEdge(dut.clk)
-    dut.i_build.value = 1
-    for name in ["k", "e", "log2_n", "n_pc", "n_pc_wm", "crc_il"]:
-        getattr(dut, f"i_{name}").value = second[name]
-    await FallingEdge(dut.clk)
-    dut.i_build.value = 0
+    await pulse_build(dut, second, "enc")
     while int(dut.o_built.value) == 0:
         assert int(dut.o_tables.value) == current, "current tables changed during a build"
         await FallingEdge(dut.clk)
     assert int(dut.o_tables.value) == current
     check_tables(split_tables(current), first)
-    await swap(dut)
+    await swap(dut, "enc")
     check_tables(split_tables(int(dut.o_tables.value)), second)
     await swap(dut)
     assert int(dut.o_tables.value) == current
@@ -303,20 +337,42 @@ async def swap_and_build_in_one_cycle(dut):
     await start(dut)
     first = dict(k=30, e=60, log2_n=6, n_pc=0, n_pc_wm=0, crc_il=0)
     second = dict(k=100, e=300, log2_n=9, n_pc=0, n_pc_wm=0, crc_il=1)
-    await build(dut, first)
-    await FallingEdge(dut.clk)
-    dut.i_swap.value = 1
-    dut.i_build.value = 1
-    for name in ["k", "e", "log2_n", "n_pc", "n_pc_wm", "crc_il"]:
-        getattr(dut, f"i_{name}").value = second[name]
-    await FallingEdge(dut.clk)
-    dut.i_swap.value = 0
-    dut.i_build.value = 0
-    while int(dut.o_built.value) == 0:
+    for port in PORTS:
+        await build(dut, first, other(port))
         await FallingEdge(dut.clk)
-    check_tables(split_tables(int(dut.o_tables.value)), first)
-    await swap(dut)
-    check_tables(split_tables(int(dut.o_tables.value)), second)
+        getattr(dut, f"i_{port}_swap").value = 1
+        await pulse_build(dut, second, port)
+        getattr(dut, f"i_{port}_swap").value = 0
+        while int(dut.o_built.value) == 0:
+            await FallingEdge(dut.clk)
+        check_tables(split_tables(int(dut.o_tables.value)), first)
+        await swap(dut, port)
+        check_tables(split_tables(int(dut.o_tables.value)), second)
+
+
+@cocotb.test()
+async def build_takes_the_pulsing_port_parameters(dut):
+    """With both ports holding valid requests, a build uses the parameters of the port that pulses, and only those
+    of its pulse cycle."""
+    await start(dut)
+    requests = {
+        "srch": dict(k=40, e=100, log2_n=7, n_pc=0, n_pc_wm=0, crc_il=1),
+        "enc": dict(k=18, e=120, log2_n=7, n_pc=3, n_pc_wm=0, crc_il=0),
+    }
+    assert tables_of(requests["srch"]) != tables_of(requests["enc"])
+    for port in PORTS + PORTS:
+        await FallingEdge(dut.clk)
+        drive(dut, other(port), requests[other(port)])
+        drive(dut, port, requests[port])
+        getattr(dut, f"i_{port}_build").value = 1
+        await FallingEdge(dut.clk)
+        getattr(dut, f"i_{port}_build").value = 0
+        # the pulsing port changes its values while the build runs, the other keeps its own
+        drive(dut, port, decoy_for(requests[port], requests[other(port)]))
+        while int(dut.o_built.value) == 0:
+            await FallingEdge(dut.clk)
+        await swap(dut, other(port))
+        check_tables(split_tables(int(dut.o_tables.value)), requests[port])
 
 
 # RUNNER
@@ -328,11 +384,13 @@ def test_cons(log_n_max):
     full = log_n_max == LOG_N_MAX_UL
     kal_sim.run(
         "kal_cons" if full else f"kal_cons_n{log_n_max}",
-        "kal_cons",
+        "kal_cons_tb",
         "test_cons",
         filelists=("kal_cons",),
+        sources=(kal_sim.REPO / "dv" / "tb" / "kal_cons_tb.sv",),
         parameters={"LOG_N_MAX": log_n_max},
-        test_filter=None if full else "construction_matches_reference|repetition_matches_py3gpp_ranking",
+        test_filter=None if full else ("construction_matches_reference|repetition_matches_py3gpp_ranking|"
+                                        "build_takes_the_pulsing_port_parameters"),
         extra_env={"CONS_LOG_N_MAX": str(log_n_max)},
     )
 
