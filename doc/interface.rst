@@ -1699,3 +1699,72 @@ Timers count ticks as they arrive at ``i_slot_tick``.
   it meets a same-cycle event. ``s_axil_bvalid`` rises in the next cycle.
 - A register read returns the values registered at the cycle of the read
   address handshake.
+
+Unit interface of kal_cons
+--------------------------
+
+kal_cons builds the tables of section Construction into the spare half of a
+double buffer while kal_core or kal_enc reads the current half. It has two
+request ports with the same fields, the ``i_srch_*`` port driven by kal_srch and
+the ``i_enc_*`` port driven by kal_enc. Decode and UCI jobs never overlap, so
+the two ports never pulse ``build`` or ``swap`` in the same cycle, and
+assertions check this.
+
+A build takes the parameters of the port whose ``build`` pulse is high, and
+only in that cycle. The other port's values and later values are ignored. A
+swap from either port makes the spare half current. A swap and a build in the
+same cycle make the built half current and start the build into the other
+half.
+
+.. list-table:: kal_cons ports
+   :header-rows: 1
+   :widths: 34 6 14 46
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_srch_build``, ``i_enc_build``
+     - in
+     - 1
+     - Pulse: start a build into the spare half. Accepted while ``o_busy`` is low
+   * - ``i_srch_k``, ``i_enc_k``
+     - in
+     - 11
+     - K, information bits with CRC and without PC bits
+   * - ``i_srch_e``, ``i_enc_e``
+     - in
+     - 14
+     - E
+   * - ``i_srch_log2_n``, ``i_enc_log2_n``
+     - in
+     - 4
+     - log2 N, 5 to LOG_N_MAX
+   * - ``i_srch_n_pc``, ``i_enc_n_pc``
+     - in
+     - 2
+     - n_PC, 0 or 3
+   * - ``i_srch_n_pc_wm``, ``i_enc_n_pc_wm``
+     - in
+     - 1
+     - n_PC^wm
+   * - ``i_srch_crc_il``, ``i_enc_crc_il``
+     - in
+     - 1
+     - I_IL, CRC-chain order from the interleaver (K up to 164)
+   * - ``i_srch_swap``, ``i_enc_swap``
+     - in
+     - 1
+     - Pulse: the spare half becomes current. Accepted while ``o_busy`` is low
+   * - ``o_busy``
+     - out
+     - 1
+     - Build in progress
+   * - ``o_built``
+     - out
+     - 1
+     - The spare half holds a complete build. Cleared by a build or a swap from either port
+   * - ``o_tables``
+     - out
+     - cons_tables_t
+     - Tables of the current half
