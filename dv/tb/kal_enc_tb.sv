@@ -56,19 +56,27 @@ module kal_enc_tb
   kal_cons #(
       .LOG_N_MAX(LOG_N_MAX)
   ) u_cons (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_build  (o_cons_build),
-      .i_k      (cons_k),
-      .i_e      (cons_e),
-      .i_log2_n (cons_log2_n),
-      .i_n_pc   (cons_n_pc),
-      .i_n_pc_wm(cons_n_pc_wm),
-      .i_crc_il (cons_crc_il),
-      .o_busy   (cons_busy),
-      .o_built  (cons_built),
-      .i_swap   (o_cons_swap),
-      .o_tables (cons_tables)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_srch_build  (1'b0),
+      .i_srch_k      ('0),
+      .i_srch_e      ('0),
+      .i_srch_log2_n ('0),
+      .i_srch_n_pc   ('0),
+      .i_srch_n_pc_wm(1'b0),
+      .i_srch_crc_il (1'b0),
+      .i_srch_swap   (1'b0),
+      .i_enc_build   (o_cons_build),
+      .i_enc_k       (cons_k),
+      .i_enc_e       (cons_e),
+      .i_enc_log2_n  (cons_log2_n),
+      .i_enc_n_pc    (cons_n_pc),
+      .i_enc_n_pc_wm (cons_n_pc_wm),
+      .i_enc_crc_il  (cons_crc_il),
+      .i_enc_swap    (o_cons_swap),
+      .o_busy        (cons_busy),
+      .o_built       (cons_built),
+      .o_tables      (cons_tables)
   );
 
   // ENCODER

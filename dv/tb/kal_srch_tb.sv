@@ -188,19 +188,27 @@ module kal_srch_tb
   cons_tables_t               cons_tables;
 
   kal_cons u_cons (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_build  (cons_build),
-      .i_k      (cons_k),
-      .i_e      (cons_e),
-      .i_log2_n (cons_log2_n),
-      .i_n_pc   (cons_n_pc),
-      .i_n_pc_wm(cons_n_pc_wm),
-      .i_crc_il (cons_crc_il),
-      .o_busy   (cons_busy),
-      .o_built  (cons_built),
-      .i_swap   (cons_swap),
-      .o_tables (cons_tables)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_srch_build  (cons_build),
+      .i_srch_k      (cons_k),
+      .i_srch_e      (cons_e),
+      .i_srch_log2_n (cons_log2_n),
+      .i_srch_n_pc   (cons_n_pc),
+      .i_srch_n_pc_wm(cons_n_pc_wm),
+      .i_srch_crc_il (cons_crc_il),
+      .i_srch_swap   (cons_swap),
+      .i_enc_build   (1'b0),
+      .i_enc_k       ('0),
+      .i_enc_e       ('0),
+      .i_enc_log2_n  ('0),
+      .i_enc_n_pc    ('0),
+      .i_enc_n_pc_wm (1'b0),
+      .i_enc_crc_il  (1'b0),
+      .i_enc_swap    (1'b0),
+      .o_busy        (cons_busy),
+      .o_built       (cons_built),
+      .o_tables      (cons_tables)
   );
 
   // DECODER CORE
