@@ -541,7 +541,10 @@ Construction tables (kal_cons)
 ------------------------------
 
 kal_cons builds the cons_tables_t of one attempt into the spare half of a double buffer while the current half is
-read. Its inputs are K (information bits with CRC, without PC bits), E, log2 N, n_PC, n_PC^wm and I_IL.
+read. It takes K (information bits with CRC, without PC bits), E, log2 N, n_PC, n_PC^wm and I_IL from one of two
+request ports, one for kal_srch and one for kal_enc. Decode and UCI jobs never overlap and a request is sampled only
+with its build pulse, so the build and swap pulses of the two ports are ORed and the parameters of the encoder port are
+taken in the cycle of its own build pulse. Assertions check that the two ports never pulse in the same cycle.
 
 - The frozen mask starts all ones. The reliability sequence is walked from the most reliable end, eight entries per
   cycle. An entry counts if it is below N and not pre-frozen. Pre-freezing (38.212 clause 5.4.1.1) is computed per
@@ -569,61 +572,12 @@ the default. A reduced build keeps the frozen and PC masks of 2^LOG_N_MAX positi
 sequence below 2^LOG_N_MAX, in 2^LOG_N_MAX / 8 steps. The entries above read as the constants that a full-size build
 leaves there (frozen, no PC bit, frozen leaf, identity CRC order), so ``o_tables`` keeps the width of cons_tables_t
 and a reduced build gives the same tables for every code it can hold. At LOG_N_MAX = 7 kal_cons has 36,034 cells
-with +2.98 ns of setup slack (``make synth-unit TOP=kal_cons PARAMS="LOG_N_MAX=7"``). At the default it maps to
+with +2.98 ns of setup slack (``make synth-unit TOP=kal_cons PARAMS="LOG_N_MAX=7"``), and with its two request
+ports 35,323 cells with +3.11 ns. At the default it maps to
 89,725 cells with the same 7,651 flops, and an equivalence run against the build without the parameter did not
 finish, so the two are equal only as far as the unit and top-level tests show.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``i_build``
-     - in
-     - 1
-     - Start a build into the spare buffer. Accepted while ``o_busy`` is low. Parameters are sampled in this cycle
-   * - ``i_k``
-     - in
-     - 11
-     - K, information bits with CRC and without PC bits
-   * - ``i_e``
-     - in
-     - 14
-     - E
-   * - ``i_log2_n``
-     - in
-     - 4
-     - log2 N, 5 to 10
-   * - ``i_n_pc``
-     - in
-     - 2
-     - n_PC, 0 or 3
-   * - ``i_n_pc_wm``
-     - in
-     - 1
-     - n_PC^wm
-   * - ``i_crc_il``
-     - in
-     - 1
-     - I_IL, CRC-chain order from the interleaver (K up to 164)
-   * - ``o_busy``
-     - out
-     - 1
-     - Build in progress
-   * - ``o_built``
-     - out
-     - 1
-     - The spare buffer holds a complete build. Cleared by ``i_build`` and ``i_swap``
-   * - ``i_swap``
-     - in
-     - 1
-     - The spare buffer becomes current. Accepted while ``o_busy`` is low
-   * - ``o_tables``
-     - out
-     - cons_tables_t
-     - Current tables
+The ports are listed in section Unit interface of kal_cons of the interface specification.
 
 A swap and a build in the same cycle make the built buffer current and start the next build in the other buffer.
 
@@ -1363,9 +1317,8 @@ kal_rrec, kal_cons and kal_core. The read-out streams straight into kal_rrec, an
 from kal_rrec and its tables from kal_cons.
 
 kal_jobq hands UCI jobs to kal_enc, which drives ``m_axis_uci`` and STATUS.UCI_ACTIVE. kal_cons is shared by kal_srch
-and kal_enc. Decode and UCI jobs never overlap and kal_cons samples its parameters only with a build pulse, so kal_top
-ORs the build and swap pulses of the two units and takes the parameters of kal_enc in the cycle of its own build pulse.
-Assertions check that the two units never pulse in the same cycle.
+and kal_enc, each on its own request port, and kal_cons selects the request. kal_top holds no logic besides its units
+and an unused-signal sink that synthesis removes, so every gate of the block is in exactly one layout run.
 
 UCI encoder (kal_enc)
 ---------------------

@@ -103,7 +103,10 @@ Only the hardest units have a testbench of their own. The harness tops
    * - test_cons.py
      - kal_cons
      - Frozen mask, PC positions, leaf classes and CRC order against a
-       reference on py3gpp tables, and the double buffer.
+       reference on py3gpp tables, and the double buffer. Both request ports
+       are driven. Every build holds a different valid request on the other
+       port and changes its own values after the pulse, and the reference
+       test covers every pairing of build port and swap port.
      - 0xC0115, 0x5EED
    * - test_tree.py
      - kal_tree (L 8 and N 512, L 2 and N 64)
@@ -582,7 +585,8 @@ decode at ATTEMPTS = 12.
 The kal_list tests run on the harness ``kal_list_tb``, which holds the unit in
 reset from time 0 until the testbench's first reset, because Verilator
 evaluates the clocked assertions once at time 0 on the random initial state.
-Each configuration runs on three seeds.
+Each configuration runs on three seeds. The kal_cons tests run on the harness
+``kal_cons_tb`` for the same reason.
 
 Coverage
 --------
