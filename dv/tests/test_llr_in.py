@@ -15,6 +15,7 @@ CCE_LLRS = 108
 CCES = 128
 BANK_BEATS = 1728
 LLRS_PER_BEAT = 8
+SEND_CYCLES_MAX = 20_000  # a whole bank of beats with room for stalls
 EMPTY, FILLING, READY, EXPIRED = range(4)
 ERASE_THR_RESET = 1
 NORM_TARGET_RESET = 8
@@ -175,7 +176,12 @@ class Bench:
         tuser += [slot if tuser_tail is None else tuser_tail] * (len(port) - LLRS_PER_BEAT)
         frame = AxiStreamFrame(bytes(v & 0xFF for v in port), tkeep=list(keep), tuser=tuser)
         await self.source.send(frame)
-        await self.source.wait()
+        for _ in range(SEND_CYCLES_MAX):
+            if self.source.idle():
+                break
+            await RisingEdge(self.dut.clk)
+        else:
+            raise AssertionError(f"packet for slot {slot} not taken within {SEND_CYCLES_MAX} cycles")
 
     async def packet(self, slot, port, keep):
         """Send a packet and update the bank model with the bank the specification picks."""

@@ -19,6 +19,7 @@ CCE_LLRS = 108
 CCES = 128
 LLRS_PER_BEAT = 8
 BANK_BEATS = 1728
+READY_CYCLES_MAX = 10_000  # one LLR beat
 A_PBCH = 32
 E_PBCH = 864
 PBCH_CCES = 8
@@ -285,10 +286,12 @@ class Harness:
             dut.s_axis_llr_tkeep.value = 0xFF
             dut.s_axis_llr_tlast.value = int(beat == beats - 1)
             dut.s_axis_llr_tuser.value = slot
-            while True:
+            for _ in range(READY_CYCLES_MAX):
                 await RisingEdge(dut.clk)
                 if int(dut.s_axis_llr_tready.value):
                     break
+            else:
+                raise AssertionError(f"LLR beat {beat} not taken within {READY_CYCLES_MAX} cycles")
             await FallingEdge(dut.clk)
         dut.s_axis_llr_tvalid.value = 0
         dut.s_axis_llr_tlast.value = 0
