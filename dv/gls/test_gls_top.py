@@ -73,7 +73,9 @@ def test_gls_top_units():
     check_parameters(units)
     netlist_dir = Path(os.environ.get("KAL_GLS_NETLIST_DIR", REPO / "build" / "gls"))
     build_dir = Path(os.environ.get("KAL_GLS_BUILD", REPO / "build" / "gls" / ("top_" + "-".join(units))))
-    # Lint stays on for the RTL and the unit boundaries, so a width mismatch at a netlist port fails the build.
+    # Lint stays on for the RTL and the unit boundaries, so a width mismatch at a netlist port fails the build. A
+    # netlist has no parameters left, so the parent's overrides are let through once check_parameters has found them
+    # equal to the netlist's values.
     sources = [LINT_WAIVERS, CONTROL_FILE, *kal_sim.MACRO_MODELS, *rtl_with_netlists(TOP, units, netlist_dir)]
     run_netlist(TOP, "test_gls_top", sources, build_dir, f"kal_top with netlists of {' '.join(units)}",
-                jobs=BUILD_JOBS, build_args=["-Wno-style"])
+                jobs=BUILD_JOBS, build_args=["-Wno-style", "-Wno-PINNOTFOUND"])
