@@ -684,7 +684,7 @@ RTL modules, so the RTL carries none of them.
    * - enc_out_long_stall
      - the UCI stream stalled for 64 cycles (R6)
 
-The last run merged 47 runs, and every test passed. Every file not listed
+The last run merged 59 runs, and every test passed. Every file not listed
 below is at 100 % of both.
 
 .. list-table::
@@ -701,8 +701,8 @@ below is at 100 % of both.
      - saturation of the cycle count and of the trace metric, the frozen-run
        counter at its limit
    * - kal_jobq.sv
-     - 288/304
-     - 96/103
+     - 304/317
+     - 104/110
      - CTRL.ABORT while a descriptor, candidate list or payload is read and
        in the lock decision, job cycle count at its limit
    * - kal_list.sv
@@ -714,8 +714,8 @@ below is at 100 % of both.
      - 75/78
      - entries with N = 256 or 512, a job with an empty candidate list
    * - total
-     - 3180/3204 (99.3 %)
-     - 1284/1299 (98.8 %)
+     - 3188/3209 (99.3 %)
+     - 1292/1306 (98.9 %)
      -
 
 Every cover point above was hit at least once in that run.

@@ -51,7 +51,8 @@ On a fresh clone, with the virtual environment and the ccache folder created fro
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
 `synth` does the same for the whole block, `pnr` lays out every unit with OpenROAD-flow-scripts (`FLOW_HOME` names
-its flow directory, `UNIT=<unit>` runs one), and `gls` runs the gate-level checks on the netlist of `synth`.
+its flow directory, `UNIT=<unit>` runs one), and `gls` runs the gate-level checks on the unit netlists of `synth-unit`
+(`gls-reset` from X on Icarus, `gls-top` with unit netlists in kal_top).
 
 | Folder | Content |
 |---|---|
@@ -83,7 +84,7 @@ Every figure names the make target that measured it. The targets of the requirem
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
-| RTL line and branch coverage, 44 cover points all hit | 99.3% / 98.8% | 90% | `coverage` |
+| RTL line and branch coverage, 44 cover points all hit | 99.3% / 98.9% | 90% | `coverage` |
 | Mutants killed (31 rows, one waived as equivalent) | 30 | all but two waived | `mutants` |
 
 The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
@@ -94,10 +95,10 @@ prefixes) active paths with distinct decision vectors, that every pointer of an 
 wrote, and that the best metric is 0 (k-induction, so for every depth). For kal_jobq, with rings of four entries and
 the engine and AXI4 peer abstracted with bounded delays, it proves by k-induction that every consumer step carries
 exactly one result or one logged fetch error, that results and descriptors are neither lost nor doubled, that a
-waiting job ended by an abort gets its result, and that a job at the head retires within 267 cycles (high ring) or
-284 cycles (low ring, counted from the last high-ring fetch). For kal_core at N=32 and L=4, with kal_list's outcome
-cut to free values, it proves by k-induction that every attempt ends within 82 cycles and never by its watchdog (bound
-142), and that an abort ends it within two cycles.
+waiting job ended by an abort gets its result, that a job at the head retires within 267 cycles (high ring) or 177
+cycles (low ring, whatever the high ring does), and that a final low-ring job retires within 93 cycles. For kal_core
+at N=32 and L=4, with kal_list's outcome cut to free values, it proves by k-induction that every attempt ends within 82
+cycles and never by its watchdog (bound 142), and that an abort ends it within two cycles.
 
 Unit synthesis at the slow corner (1.08 V, 125 C) at 96 MHz, before placement and without wire load, after
 pre-placement buffering (`make synth-unit TOP=<unit>`):
@@ -121,10 +122,14 @@ pre-placement buffering (`make synth-unit TOP=<unit>`):
 ## Layout
 
 `make pnr` lays out every module of kal_top in exactly one run of the stock OpenROAD flow, from `syn/config.mk` and
-`syn/constraint.sdc` at 96 MHz with the slow (1.08 V, 125 C) and fast (1.32 V, -55 C) corners, and
-`syn/pnr_report.py` prints one line per unit (cells, area, DRC count, unrouted nets, worst setup and hold slack per
-corner). A unit over 40,000 cells at full size is laid out at a reduced size set by its top parameters, which keeps
-the same circuit with fewer paths, entries or code positions:
+`syn/constraint.sdc` at 96 MHz with the slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the
+standard cells, -55 C for the SRAM macros), and `syn/pnr_report.py` prints one line per unit: cells, area, router DRC
+count, unrouted nets, and the worst setup and hold slack at each corner from the parasitics extracted from the routed
+design. kal_top itself holds no logic besides its units. Placement density is 0.55 and global routing keeps a fifth of
+every routing layer free. kal_dec has 5,778 ports and little logic, so its die is sized for its pins (14% utilization,
+pins one track apart) and its hold is repaired to a 0.05 ns margin instead of 0.2 ns, because the 0.2 ns margin
+reached the flow's limit of hold buffers. A unit over 40,000 cells at full size is laid out at a reduced size set by
+its top parameters, which keeps the same circuit with fewer paths, entries or code positions:
 
 | Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
 |---|---|---|---|
@@ -133,45 +138,61 @@ the same circuit with fewer paths, entries or code positions:
 | kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
 | kal_srch | ATTEMPTS=12 | 29,284 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
-| kal_cons | LOG_N_MAX=7 | 36,034 | 88,665 |
-| kal_enc | LOG_N_MAX=9 | 27,858 | 44,026 |
+| kal_cons | LOG_N_MAX=7 | 35,323 | 88,665 |
+| kal_enc | LOG_N_MAX=9 | 27,805 | 44,026 |
 
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
-The first layout runs were stopped in detailed routing because they could not finish in the time available, so no
-unit has a finished layout yet and `pnr_report.py` has no figures to read. After global routing (`make pnr`, worst slack over both corners with estimated parasitics, which
-includes the flow's hold repair):
+Finished layouts (`make pnr UNIT=<unit>`):
 
-| Unit | Size | Cells after clock tree | Area (um2) | Hold buffers | Setup slack | Hold slack | Stage reached |
-|---|---|---|---|---|---|---|---|
-| kal_regs | full | 6,756 | 96,058 | 1,004 | +2.88 ns | +0.20 ns | detailed route, iteration 1, 5,865 violations after iteration 0 |
-| kal_leaf | full | 28,363 | 349,834 | 615 | +0.61 ns | +0.24 ns | detailed route, iteration 1, 21,618 violations after iteration 0 |
-| kal_jobq | full | 48,084 | 831,915 | 5,290 | -0.13 ns | +0.20 ns | detailed route, iteration 0 |
-| kal_llr_in | full | 41,403 | 637,460 | 4,580 | -0.17 ns | +0.20 ns | detailed route, iteration 0 |
+| Unit | Size | Cells | Area (um2) | Slow setup / hold | Fast setup / hold | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|
+| kal_regs | full | 6,755 | 95,868 | +3.09 / +0.40 ns | +5.35 / +0.11 ns | 0 | 0 | pass |
+| kal_leaf | full | 28,709 | 355,925 | +0.08 / +0.70 ns | +4.91 / +0.10 ns | 0 | 0 | pass |
 
-The hold repair of the flow closes the hold shortfall into the SRAM macro inputs of kal_llr_in. Most hold buffers sit
-on paths from input ports, whose minimum input delay of 0.3 ns is measured against the ideal clock at the port.
+The detailed router needed 6 iterations for kal_regs and 8 for kal_leaf, starting from 4,886 and 19,408 violations.
+After antenna repair one antenna violation is left in kal_regs and none in kal_leaf. Most of the 993 and 884 hold
+buffers sit on paths from input ports, whose minimum input delay of 0.3 ns is measured against the ideal clock while
+the capturing flops see the propagated clock.
+
+Units not laid out to the end. The figures are worst over both corners after global routing with estimated
+parasitics, and include the flow's hold repair:
+
+| Unit | Size | Cells after clock tree | Setup slack | Hold slack | State |
+|---|---|---|---|---|---|
+| kal_jobq | full | 48,084 | -0.13 ns | +0.20 ns | first run, stopped in detailed routing; the failing path is fixed in the RTL since, not laid out again |
+| kal_sort | L=4 | 35,101 | -0.02 ns | +0.20 ns | stopped in detailed routing for lack of time |
+| kal_llr_in | full | 41,787 | +0.02 ns | +0.20 ns | antenna repair in detailed routing when the stop came; routing reached 0 violations in iteration 4 |
+| kal_dec | full | 6,592 | +2.70 ns | +0.05 ns | detailed routing, iteration 4, 525 violations left after iteration 3 |
+| kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree, kal_list | reduced | | | | not started |
+
+kal_llr_in's setup slack after global routing went from -0.17 ns in its first run to +0.02 ns, after the CCE sum
+read address of kal_llr_norm became a counter.
 
 ## Known issues
 
-- Release 1.0 is not reached, because the layout and gate-level sign-off are not complete. `make pnr` has been
-  started for kal_regs, kal_leaf, kal_jobq and kal_llr_in and stopped in detailed routing (table above), and the other
-  eight units have not been laid out. The flops that drive the SRAM macro inputs miss slow-corner hold by 0.60 to
-  0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`). The flow's hold repair
-  closed it in kal_llr_in, and kal_enc has not been laid out.
-- After global routing kal_jobq misses setup by 0.13 ns from the ring-size input port (2.0 ns input delay) to the
-  AXI read address register, which is still to be fixed in the RTL. kal_llr_in missed by 0.17 ns from the candidate
-  CCE register through the CCE sum read to the magnitude sum of kal_llr_norm. Its read address is now a counter,
-  which takes the adder out of that path, and the unit has not been laid out again.
-- Detailed routing on this flow starts every unit with thousands of Metal2 spacing and short violations (5,865 after
-  the first iteration of kal_regs, 21,618 of kal_leaf), and each iteration takes tens of minutes on a loaded 8-core
-  machine, far slower than the expected 30,000 cells an hour. The cause has not been found.
-- The gate-level checks (`make gls`) have not completed. `make synth` wrote the 762,570-cell netlist and `make
-  gls-netlist` flattened it to 2.3 million gates in 12 minutes at 10.5 GB, but neither the Verilator build of that
-  netlist nor the Icarus compile with the PDK cell models finished beside the layout runs. No unit netlist has been
-  simulated either.
-- The construction request multiplexer that lets kal_srch and kal_enc share kal_cons sits in kal_top, so it is in no
-  layout run. Giving kal_cons two request ports would move it there.
+- Release 1.0 is not reached, because the layout and gate-level sign-off are not complete. Of the twelve layout
+  runs, kal_regs and kal_leaf finished and pass, kal_llr_in and kal_dec were in detailed routing and kal_sort was
+  stopped there, kal_jobq waits for a second run after its RTL fix, and kal_rrec, kal_cons, kal_srch, kal_enc,
+  kal_tree and kal_list have not been started (table in the Layout section). The flops that drive the SRAM macro
+  inputs miss slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and
+  `TOP=kal_enc`). The flow's hold repair closed it in kal_llr_in's global routing, and kal_enc has not been laid out.
+- kal_jobq missed setup by 0.13 ns after global routing in its first layout run, on the path from the ring-size input
+  port through the fetch index to the AXI read address register. The fetch index and the ring base are now registers,
+  so no ring port reaches that adder. Before placement with the layout port delays, the worst path from a ring port
+  moved from +1.41 ns to +4.04 ns (measured before the last of the two changes), and the unit has not been laid out
+  again. The worst path of `make synth-unit TOP=kal_jobq` is now inside kal_jobq_wr at +1.59 ns, down from +2.66 ns
+  between builds with no change to that file.
+- Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
+  detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
+  took 2 h 28 min from synthesis to the final report.
+- The gate-level sign-off is not complete. The netlist of `make synth` flattens to 2.3 million gates at 10.5 GB and
+  did not finish in a simulator on this machine, so the checks run on unit netlists, as the sign-off allows. Started
+  from X on Icarus, the netlists of kal_regs, kal_jobq, kal_llr_in and kal_enc leave reset with every control output
+  known (`make gls-reset`). The PDCCH job at L=8 passes on kal_top with the netlists of kal_regs, kal_jobq, kal_llr_in
+  and kal_dec in place of their RTL (`make gls-top GROUP=kal_regs,kal_jobq,kal_llr_in,kal_dec`, 10 min 29 s and
+  5.9 GB), and with those of kal_leaf and kal_enc (`GROUP=kal_leaf,kal_enc`, 8 min 38 s). The netlists of kal_rrec,
+  kal_cons, kal_srch, kal_sort, kal_list and kal_tree have not been simulated.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
@@ -180,10 +201,6 @@ on paths from input ports, whose minimum input delay of 0.3 ns is measured again
   run against the build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because
   kal_jobq accepts 48. Only an assertion checks it. Such builds are used for layout only.
-- A final low-ring job yields the result writer to every high-ring job that becomes final first, so a steady stream of
-  high-ring jobs that end at once (malformed or failed descriptors) while write responses are slow can delay a UCI
-  result and its CONSUMER step without bound. The kal_jobq proof bounds the low ring only from the last high-ring
-  fetch.
 - SHADOW_MARGIN trades accuracy against near-RNTI rejection. Near-RNTI DCIs whose RNTI differs from a listed one in a
   single bit anywhere passed 6 times in 50,000 attempts at the reset value 16 (`python dv/stats.py false-detection
   --categories near-rnti --near-bits 0 --chunk 25 --attempts 50000`). A margin of 0 blocks them all, and in runs of
@@ -200,7 +217,20 @@ on paths from input ports, whose minimum input delay of 0.3 ns is measured again
 - The 62-cycle longest attempt at N=32 is proved only to depth 160. The unbounded proof gives 82 cycles, and both hold
   only at N=32 and L=4 with kal_list's outcome cut to free values. The uncut core reached depth 64 before a time-out.
 - The kal_jobq proof covers results that do not cross a 4 KB page, compares only the low four bits of the written tag,
-  and reaches one whole job of each kind per trace.
-- In `dv/tests/kal_sim.py` the seeds of one build run one after another in one pytest node, and only the last seed's
-  simulation log is kept. test_top.py::reset_cases leaves a stale read response in the register master's queue, which
-  is harmless because the test ends right after it.
+  and reaches one whole job of each kind per trace. The fairness case (a final
+  low-ring job behind one high-ring record) is reached only by the unit test and the progress proof, not by a cover
+  trace.
+- kal_srch (ATTEMPTS=12), kal_list (L=4, LOG_N_MAX=8) and kal_tree (L=4, LOG_N_MAX=6) have not been timed at their
+  layout sizes. At full size kal_srch (+1.42 ns) and kal_tree (+1.77 ns) are close to the 1.5 ns that placement, wires
+  and hold buffers took from the failing paths so far, and `syn/unit.sdc` takes 1.0 ns less input and output delay
+  than the layout SDC, so the port paths that `synth-unit` prints are 1.0 ns better than the layout sees.
+- The port delays of `syn/constraint.sdc` are measured against the ideal clock, while the flops see the propagated
+  clock, so the hold repair puts delay cells on paths from input ports, and those cells also sit on the setup path.
+  In kal_sort (L=4) after global routing, two of them on the path from `i_ext_metric` into a pruning register left
+  -0.02 ns of setup slack. kal_sort's run was stopped in detailed routing for lack of time.
+- test_list.py runs the three seeds of each configuration one after another in one pytest node, so a failing seed
+  ends the node before the seeds after it. Each seed keeps its own log, and the failure names the seed and its replay
+  command.
+- The assertions of kal_cons that the two request ports never pulse in the same cycle are not made to fire by any
+  test. Under one deliberate test bug, test_jobq.py::jobq_every_mode fails on a Python unpacking error rather than an
+  assertion (other tests of the same row fail on assertions).
