@@ -45,8 +45,9 @@ every file list in `rtl/`), `elab` (Yosys with `read_slang`, failing on a latch,
 multiply driven net), `formal` and `mutants`, and it fails when any of them fails. `make test` runs the same tests on
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
-On a fresh clone, with the virtual environment and the ccache folder created from scratch and no other load on an
-8-core machine of 24 GiB, `.ci/run` took 14 min 50 s, of which the 180 pytest nodes took 9 min 3 s.
+On a fresh clone, with the virtual environment and the ccache folder created from scratch, the last `.ci/run` passed
+in 43 min 5 s on an 8-core machine of 24 GiB that was also running two layouts and gate-level builds (188 pytest nodes
+in 23 min 11 s, mutants done after 41 min). Without other load an earlier version with 180 nodes took 14 min 50 s.
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
