@@ -39,13 +39,18 @@ endif
 # kal_dec has 5,778 ports and little logic, so its die is sized for the pins rather than the cells
 PNR_UTILIZATION_kal_dec ?= 14
 PNR_PIN_ARGS_kal_dec ?= -min_distance 1 -min_distance_in_tracks
+# Its clock pin, one track from two data pins, left two Metal2 spacing faults, so it gets a stretch of edge alone
+PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
 export PLACE_PINS_ARGS = $(PNR_PIN_ARGS_$(UNIT))
+export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(UNIT))
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.55
 export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
 export CORNERS = slow fast
-# Hold repair of kal_dec's 1,261 port-to-flop paths reaches the flow's 20% buffer limit at 0.2 ns, so it repairs to 0.05 ns
-PNR_HOLD_MARGIN_kal_dec ?= 0.05
-export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(UNIT)),0.2)
+# One hold repair margin for every unit, on top of the 0.1 ns hold uncertainty of the SDC
+export HOLD_SLACK_MARGIN = 0.1
+# The clock tree before hold repair is kept (4_1_pre_repair_hold_setup.odb), and its skew and latency are reported
+export CTS_SNAPSHOTS = 1
+export POST_CTS_TCL = $(KALMIA_HOME)/syn/cts_report.tcl
 export TNS_END_PERCENT = 100

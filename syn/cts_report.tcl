@@ -1,0 +1,6 @@
+# Clock insertion delay and skew of the finished clock tree at each corner, before the layout goes on
+foreach corner $::env(CORNERS) {
+  puts "clock tree at corner $corner"
+  report_clock_latency -scenes [sta::find_scene $corner]
+  report_clock_skew -hold -scenes [sta::find_scene $corner]
+}
