@@ -47,6 +47,7 @@ export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(UNIT))
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.55
 export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
+export POST_GLOBAL_ROUTE_TCL = $(KALMIA_HOME)/syn/antenna.tcl
 export CORNERS = slow fast
 # One hold repair margin for every unit, on top of the 0.1 ns hold uncertainty of the SDC
 export HOLD_SLACK_MARGIN = 0.1

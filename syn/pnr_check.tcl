@@ -16,6 +16,9 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "unrouted $unrouted"
 
+# ANTENNA VIOLATIONS
+puts "antenna [check_antennas]"
+
 # SLACK PER CORNER
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {[file exists $spef]} {

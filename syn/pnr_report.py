@@ -26,10 +26,13 @@ def read_check(path):
     if not path.is_file():
         raise ReportError(f"missing {path.name}")
     unrouted = None
+    antenna = None
     slack = {}
     for line in path.read_text().splitlines():
         if line.startswith("unrouted "):
             unrouted = int(line.split()[1])
+        elif line.startswith("antenna "):
+            antenna = int(line.split()[1])
         elif line.startswith("corner "):
             match = CHECK_LINE.match(line)
             if not match:
@@ -37,10 +40,12 @@ def read_check(path):
             slack[match[1]] = (float(match[2]), float(match[3]))
     if unrouted is None:
         raise ReportError(f"{path.name} has no unrouted count")
+    if antenna is None:
+        raise ReportError(f"{path.name} has no antenna count")
     for corner in CORNERS:
         if corner not in slack:
             raise ReportError(f"{path.name} has no {corner} corner")
-    return unrouted, slack
+    return unrouted, antenna, slack
 
 
 def unit_line(pnr_dir, unit):
@@ -49,7 +54,7 @@ def unit_line(pnr_dir, unit):
     cells = int(read_metrics(logs / "6_report.json", "finish__design__instance__count__stdcell"))
     area = float(read_metrics(logs / "6_report.json", "finish__design__instance__area__stdcell"))
     drc = int(read_metrics(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
-    unrouted, slack = read_check(base / "check.txt")
+    unrouted, antenna, slack = read_check(base / "check.txt")
 
     misses = []
     if unrouted:
@@ -65,7 +70,8 @@ def unit_line(pnr_dir, unit):
 
     figures = " ".join(f"{corner} {slack[corner][0]:+.3f}/{slack[corner][1]:+.3f}" for corner in CORNERS)
     verdict = "pass" if not misses else "FAIL " + ", ".join(misses)
-    return not misses, f"{unit:<11} cells {cells:>7} area {area:>10.0f} um2 drc {drc} unrouted {unrouted} {figures} {verdict}"
+    routing = f"drc {drc} unrouted {unrouted} antenna {antenna}"
+    return not misses, f"{unit:<11} cells {cells:>7} area {area:>10.0f} um2 {routing} {figures} {verdict}"
 
 
 def main():
