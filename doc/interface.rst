@@ -346,7 +346,8 @@ All registers are 32 bits wide at word-aligned offsets of the 12-bit
 AXI4-Lite space. Unused bits read 0 and ignore writes. Unmapped offsets read 0
 and ignore writes. Every response is OKAY. A write changes only the bytes whose
 ``wstrb`` bit is set, and a field with a range check is checked on its new
-value after the byte merge.
+value after the byte merge. A write with no ``wstrb`` bit set changes nothing
+and has no side effect.
 
 Access types:
 
@@ -558,7 +559,7 @@ Interrupt causes and error counters
 
 A cause sets its IRQ_STATUS bit in the cycle of its event and, where it has a
 counter, increments the counter in the same cycle. Counters saturate at 65,535
-and are cleared by any write.
+and are cleared by any write with at least one ``wstrb`` bit set.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -641,8 +642,9 @@ Rings
 
 - BASE_LO and BASE_HI give the 64-byte aligned ring base. Writes to BASE_LO,
   BASE_HI and SIZE are ignored while CTRL.ENABLE or STATUS.BUSY is 1.
-- A write to SIZE that is accepted and in range also clears PRODUCER and
-  CONSUMER of that ring to 0.
+- A write to SIZE with at least one ``wstrb`` bit set that is accepted and in
+  range after the byte merge also clears PRODUCER and CONSUMER of that ring to
+  0, even if SIZE keeps its value.
 - PRODUCER is always writable. A value of 2^SIZE or more is out of range and
   leaves it unchanged.
 - The block fetches descriptors from CONSUMER plus the jobs it holds up to

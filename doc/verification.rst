@@ -73,9 +73,11 @@ Only the hardest units have a testbench of their own. The harness tops
    * - test_regs.py
      - kal_regs
      - Access types, random writes with strobes against a register model,
-       interrupt causes and W1C, saturating counters, same-cycle updates,
-       slot timers, abort handshake, reset alone, in mid-traffic and an access
-       in the first cycle after reset.
+       writes without strobes to every register in mid-traffic and
+       single-byte strobes on W1C, WC, SIZE, PRODUCER and CTRL, interrupt
+       causes and W1C, saturating counters, same-cycle updates, slot timers,
+       abort handshake, reset alone, in mid-traffic and an access in the
+       first cycle after reset.
      - 7
    * - test_ram_wrappers.py
      - kal_ram_1p, kal_ram_2p, kal_regarray

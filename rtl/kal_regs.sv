@@ -352,7 +352,7 @@ module kal_regs
         ring_base_nxt[ring][ADDR_W-1:32] = wr_word[ADDR_HI_W-1:0];
       end
 
-      if (wr_en && config_open && wr_addr == REG_HIGH_SIZE + ring_offset &&
+      if (wr_en && wr_any_byte && config_open && wr_addr == REG_HIGH_SIZE + ring_offset &&
           wr_word[SIZE_W-1:0] >= SIZE_W'(RING_SIZE_MIN) && wr_word[SIZE_W-1:0] <= SIZE_W'(RING_SIZE_MAX)) begin
         ring_size_nxt[ring] = wr_word[SIZE_W-1:0];
         producer_nxt[ring]  = '0;

@@ -631,6 +631,152 @@ async def regs_same_cycle_updates(dut):
     assert await raw_read(dut, REGISTERS["METRIC_THR"][0] + 3) == 0x277, "address bits 1:0 are ignored"
 
 
+# WRITES WITHOUT STROBES
+
+
+# A value for every register that would change it and set off every side effect its access type has
+STROBELESS_WRITES = [
+    ("CTRL", 0b01), ("CTRL", 0b11), ("IRQ_STATUS", 0xFFFFFFFF), ("IRQ_ENABLE", 0xA5A), ("DEADLINE_TICKS", 15),
+    ("WAIT_TICKS", 1), ("METRIC_THR", 0xFFFF), ("ERASE_THR", 0), ("NORM_TARGET", 31), ("SHADOW_MARGIN", 0),
+    ("HIGH_BASE_LO", 0xFFFFFFC0), ("HIGH_BASE_HI", 0), ("HIGH_SIZE", 9), ("HIGH_SIZE", 5), ("HIGH_PRODUCER", 0),
+    ("LOW_BASE_LO", 0), ("LOW_BASE_HI", 0xFF), ("LOW_SIZE", 12), ("LOW_SIZE", 7), ("LOW_PRODUCER", 0),
+] + [(name, 0) for name, spec in REGISTERS.items() if spec[1] == WC] + [
+    (name, 0xFFFFFFFF) for name, spec in REGISTERS.items() if spec[1] == RO]
+
+
+@cocotb.test()
+async def regs_writes_without_strobes(dut):
+    """A write without strobes changes nothing in mid-traffic, and single-byte strobes change only what they name."""
+    await start(dut)
+    master = RawMaster(dut)
+    expected = reset_values()
+
+    async def put(name, data, strb=0xF):
+        await raw_write(dut, REGISTERS[name][0], data, strb)
+
+    config = {"DEADLINE_TICKS": 5, "WAIT_TICKS": 7, "METRIC_THR": 0x1234, "ERASE_THR": 0x0321, "NORM_TARGET": 19,
+              "SHADOW_MARGIN": 0x0AB, "HIGH_BASE_LO": 0x12345640, "HIGH_BASE_HI": 0x9A, "HIGH_SIZE": 5,
+              "HIGH_PRODUCER": 0x13, "LOW_BASE_LO": 0xFEDCBA80, "LOW_BASE_HI": 0x3C, "LOW_SIZE": 7,
+              "LOW_PRODUCER": 0x5A, "IRQ_ENABLE": 0x5A5}
+    for name, value in config.items():
+        await put(name, value)
+    expected.update(config)
+    for _ in range(9):
+        await pulse(dut, i_consumer_step=0b01)
+    for _ in range(21):
+        await pulse(dut, i_consumer_step=0b10)
+    expected.update(HIGH_CONSUMER=9, LOW_CONSUMER=21)
+
+    # Every cause, each error cause a different number of times, and an abort that completes
+    counts = {}
+    for cause, (inputs, bits) in CAUSE_EVENTS.items():
+        repeats = ERR_CAUSES.index(cause) + 1 if cause in ERR_CAUSES else 1
+        for _ in range(repeats):
+            await pulse(dut, **inputs)
+            for bit in bits:
+                if bit in ERR_CAUSES:
+                    counts[bit] = counts.get(bit, 0) + 1
+    await put("CTRL", 0b10)
+    await pulse(dut, i_abort_done=1)
+    await pulse(dut, i_job_retire=1, i_job_ring=0, i_job_status=JOB_OK, i_job_cycles=0x12345)
+    await pulse(dut, i_attempt_end=1, i_attempt_cycles=300)
+    await FallingEdge(dut.clk)
+    dut.i_llr_drop.value = 1
+    await ClockCycles(dut.clk, 300, rising=False)
+    dut.i_llr_drop.value = 0
+    for _ in range(3):
+        await pulse(dut, i_slot_tick=1)
+    dut.i_bank_state.value = BANK_READY
+    dut.i_bank_slot.value = 0x42
+    dut.i_bank_cces.value = 128
+    await pulse(dut, i_bank_done=0b01)
+    expected.update(counter_values(counts))
+    expected.update({
+        "IRQ_STATUS": 0xFFF,
+        "FETCH_ERR_INFO": (1 << 16) | 0x5A5,
+        "FETCH_ERR_ADDR_LO": 0xCDEF_0040,
+        "FETCH_ERR_ADDR_HI": 0xAB,
+        "RESULT_ERR_ADDR_LO": 0x0000_1238,
+        "RESULT_ERR_ADDR_HI": 0x7E,
+        "JOB_CYCLES_LAST": 0x12345,
+        "ATTEMPT_CYCLES_LAST": 300,
+        "ATTEMPT_CYCLES_MAX": 1200,
+        "DROPPED_BEATS": ERR_CAUSES.index("OVERFLOW") + 1 + 300,
+        "SLOT_TICK_COUNT": 3,
+        "BANK0_STATUS": (128 << 24) | (5 << 20) | (BANK_READY << 16) | 0x42,
+    })
+    assert all(counts.get(cause) for cause in ERR_CAUSES)
+    await check_registers(master, expected, "in traffic")
+
+    abort_pulses = []
+
+    async def watch_abort():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.o_abort.value):
+                abort_pulses.append(1)
+
+    watcher = cocotb.start_soon(watch_abort())
+
+    async def check_all(label):
+        await check_registers(master, expected, label)
+        assert int(dut.o_irq.value) == int(expected["IRQ_STATUS"] & expected["IRQ_ENABLE"] != 0), f"{label}: o_irq"
+        assert not abort_pulses, f"{label}: o_abort pulsed"
+
+    for name, value in STROBELESS_WRITES:
+        await put(name, value, strb=0)
+        await check_all(f"{name} <- {value:#x} without strobes")
+
+    # A SIZE write without strobes in the cycle of a consumer step leaves the step alone
+    await raw_write(dut, REGISTERS["HIGH_SIZE"][0], 9, strb=0, in_write_cycle=lambda: drive(dut, i_consumer_step=0b01))
+    expected["HIGH_CONSUMER"] += 1
+    await check_all("HIGH_SIZE without strobes with a consumer step")
+
+    # A partial W1C clears the 1 bits of its strobed byte only
+    await put("IRQ_STATUS", 0xFFFFFFFF, strb=0b0010)
+    expected["IRQ_STATUS"] = 0x0FF
+    await check_all("IRQ_STATUS W1C of byte 1")
+
+    # WC: one strobe bit, on any byte, clears the whole register whatever the data
+    for name, data, strb in [("ERR_COUNT_UNSUPPORTED", 0, 0b1000), ("ERR_COUNT_FETCH_ERROR", 0xFF, 0b0001),
+                             ("DROPPED_BEATS", 0xFFFFFFFF, 0b0010), ("ATTEMPT_CYCLES_MAX", 0x12345678, 0b0100)]:
+        await put(name, data, strb)
+        expected[name] = 0
+        await check_all(f"{name} cleared with strobes {strb:#06b}")
+
+    # SIZE: a strobed write that is in range after the byte merge clears both indices of its ring, even when it
+    # leaves SIZE as it was, and an out-of-range one changes nothing
+    await put("HIGH_SIZE", 0xFFFFFFFF, strb=0b0010)
+    expected.update(HIGH_PRODUCER=0, HIGH_CONSUMER=0)
+    await check_all("HIGH_SIZE strobed on byte 1 only")
+    await put("HIGH_PRODUCER", 0x11)
+    for _ in range(3):
+        await pulse(dut, i_consumer_step=0b01)
+    expected.update(HIGH_PRODUCER=0x11, HIGH_CONSUMER=3)
+    await check_all("high ring refilled")
+    await put("HIGH_SIZE", 0xFFFFFF0A, strb=0b0001)
+    expected.update(HIGH_SIZE=10, HIGH_PRODUCER=0, HIGH_CONSUMER=0)
+    await check_all("HIGH_SIZE strobed on byte 0 only")
+    await put("HIGH_PRODUCER", 0x155)
+    for _ in range(2):
+        await pulse(dut, i_consumer_step=0b01)
+    expected.update(HIGH_PRODUCER=0x155, HIGH_CONSUMER=2)
+    await put("HIGH_SIZE", 13, strb=0b0001)
+    await check_all("HIGH_SIZE out of range on byte 0")
+    await put("HIGH_PRODUCER", 0x0300, strb=0b0010)
+    expected["HIGH_PRODUCER"] = 0x355
+    await check_all("HIGH_PRODUCER strobed on byte 1 only")
+
+    # CTRL with ENABLE set: neither no strobes nor strobes beside byte 0 clear ENABLE or start an abort
+    await put("CTRL", 0b01)
+    expected["CTRL"] = 1
+    await check_all("enabled")
+    for data, strb in [(0, 0), (0b10, 0), (0xFFFFFF02, 0b1110)]:
+        await put("CTRL", data, strb)
+        await check_all(f"CTRL <- {data:#x} with strobes {strb:#06b}")
+    watcher.cancel()
+
+
 @cocotb.test()
 async def regs_slot_timers(dut):
     """Slot ticks count, expire banks after DEADLINE_TICKS and end waits after WAIT_TICKS."""
