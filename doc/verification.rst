@@ -18,8 +18,10 @@ of them fails. ``make test`` runs the same tests on plain builds outside CI.
 
 A test is named here as file and cocotb test, for example
 ``test_list.py::two_rntis_on_two_paths``. pytest runs each file's cocotb tests
-from one node per build configuration, and the top-level tests from one node
-per test (``test_top.py::test_kal_top[corners]``).
+from one node per build configuration, test_list.py's from one node per
+configuration and seed (``test_list.py::test_list[l4_n32-0x1157]``), and the
+top-level tests from one node per test
+(``test_top.py::test_kal_top[corners]``).
 
 Every seed runs in its own folder ``run/<module>.<filter>/seed_<seed>/`` of
 its build, which holds its log ``sim_<seed>.log``, its results and its
@@ -726,8 +728,13 @@ decode at ATTEMPTS = 12.
 The kal_list tests run on the harness ``kal_list_tb``, which holds the unit in
 reset from time 0 until the testbench's first reset, because Verilator
 evaluates the clocked assertions once at time 0 on the random initial state.
-Each configuration runs on three seeds. The kal_cons tests run on the harness
-``kal_cons_tb`` for the same reason.
+The kal_cons tests run on the harness ``kal_cons_tb`` for the same reason.
+Each kal_list configuration runs on three seeds, each seed in a pytest node of
+its own (``test_list[l8_n512-own]``, ``test_list[l8_n512-0x1157]`` and
+``test_list[l8_n512-0x2A0B]``, where ``own`` is the simulator seed that the
+runner derives from the build and test names), so a failing seed does not stop
+the seeds after it. The three nodes share one build of their configuration,
+which the runner makes once and reuses, also across pytest-xdist workers.
 
 Coverage
 --------

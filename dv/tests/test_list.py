@@ -799,22 +799,31 @@ async def reset_mid_attempt(dut):
 
 
 # The harness holds the list manager in reset from time 0, so every random initial state is a valid start. Each
-# configuration runs on its own seed and two fixed ones.
+# configuration runs on its own seed and two fixed ones, each seed in a pytest node of its own, so a failing seed does
+# not hide the ones after it. The seeds of a configuration share its build: kal_sim.build makes a model once and
+# reuses it, within one process by its key and across pytest-xdist workers by a lock and a stamp in its folder.
+CONFIGS = [(L_MAX, 9), (4, 5)]
 EXTRA_SEEDS = (0x1157, 0x2A0B)
+# Node ids such as test_list[l8_n512-own] and test_list[l4_n32-0x1157]. "own" is the seed that kal_sim derives from
+# the build and test names, which the failure message and its replay command print.
+CASES = [
+    pytest.param(paths, log_n_max, seed,
+                 id=f"l{paths}_n{1 << log_n_max}-" + ("own" if seed is None else f"0x{seed:04X}"))
+    for paths, log_n_max in CONFIGS for seed in (None, *EXTRA_SEEDS)
+]
 
 
-@pytest.mark.parametrize("paths, log_n_max", [(L_MAX, 9), (4, 5)])
-def test_list(paths, log_n_max):
+@pytest.mark.parametrize("paths, log_n_max, seed", CASES)
+def test_list(paths, log_n_max, seed):
     small = (paths, log_n_max) != (L_MAX, 9)
-    for seed in (None, *EXTRA_SEEDS):
-        kal_sim.run(
-            f"kal_list_l{paths}_n{1 << log_n_max}",
-            "kal_list_tb",
-            "test_list",
-            filelists=("kal_list",),
-            sources=(kal_sim.REPO / "dv" / "tb" / "kal_list_tb.sv",),
-            parameters={"L": paths, "LOG_N_MAX": log_n_max},
-            extra_env={"LIST_PATHS": str(paths), "LIST_LOG_N_MAX": str(log_n_max)},
-            test_filter="random_attempts|offset_saturation|reset_mid_attempt" if small else None,
-            seed=seed,
-        )
+    kal_sim.run(
+        f"kal_list_l{paths}_n{1 << log_n_max}",
+        "kal_list_tb",
+        "test_list",
+        filelists=("kal_list",),
+        sources=(kal_sim.REPO / "dv" / "tb" / "kal_list_tb.sv",),
+        parameters={"L": paths, "LOG_N_MAX": log_n_max},
+        extra_env={"LIST_PATHS": str(paths), "LIST_LOG_N_MAX": str(log_n_max)},
+        test_filter="random_attempts|offset_saturation|reset_mid_attempt" if small else None,
+        seed=seed,
+    )
