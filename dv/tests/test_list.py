@@ -799,9 +799,8 @@ async def reset_mid_attempt(dut):
 
 
 # The harness holds the list manager in reset from time 0, so every random initial state is a valid start. Each
-# configuration runs on its own seed and two fixed ones, each seed in a pytest node of its own, so a failing seed does
-# not hide the ones after it. The seeds of a configuration share its build: kal_sim.build makes a model once and
-# reuses it, within one process by its key and across pytest-xdist workers by a lock and a stamp in its folder.
+# configuration runs on its own seed and two fixed ones, each seed in its own pytest node, and the nodes of a
+# configuration share one build.
 CONFIGS = [(L_MAX, 9), (4, 5)]
 EXTRA_SEEDS = (0x1157, 0x2A0B)
 # Node ids such as test_list[l8_n512-own] and test_list[l4_n32-0x1157]. "own" is the seed that kal_sim derives from
