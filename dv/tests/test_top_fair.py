@@ -462,8 +462,8 @@ DEADLINE_DELAYS = range(0, 1500, 53)
 
 @cocotb.test()
 async def shared_deadline_sweep(dut):
-    """The slot tick that expires a running PDCCH job's bank from 0 to 1,484 cycles after its candidate read, with a
-    UCI job queued behind it, so the UCI construction starts while an abandoned prepare may still run. The stop
+    """The slot tick that expires a running PDCCH job's bank from 0 to 1,484 cycles after STATUS shows it running,
+    with a UCI job queued behind it, so the UCI construction starts while an abandoned prepare may still run. The stop
     point read back must be one the specification allows, and the rest of the record and every UCI packet must
     equal the model."""
     env, bench = await start_shared(dut, 314)
@@ -478,6 +478,8 @@ async def shared_deadline_sweep(dut):
         job = PdcchJob(bench.tag, RNTIS[:4], DEADLINE_CANDS, LIST_SIZES[step % 3], slot, SCRAMBLE)
         decode = await env.post_decode(job, None, bench.config, f"PDCCH 0x{bench.tag:x} deadline {delay}")
         await env.wait_read(decode.read_addr, 8, after=decode.posted)
+        # A tick that comes before the job takes its bank expires the bank under a job that then waits for good.
+        await env.wait_status(REGS["STATUS_RUNNING"], poll=1)
         uci = await bench.post_uci(step % len(UCI_VARIANTS))
         await ClockCycles(dut.clk, delay or 1)
         await env.tick()
