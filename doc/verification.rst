@@ -169,8 +169,9 @@ Only the hardest units have a testbench of their own. The harness tops
 Top-level tests
 ---------------
 
-``test_top.py`` drives ``kal_top`` through cocotbext-axi on every port, with
-a scoreboard that checks each result record against the job model once every
+``test_top.py`` drives ``kal_top`` through cocotbext-axi on every port but
+``s_axil``, which the register manager of ``kal_top_env.py`` drives, with a
+scoreboard that checks each result record against the job model once every
 job has retired.
 
 .. list-table::
@@ -401,15 +402,17 @@ Host-side tests
 
 ``test_top_host.py`` checks what the interface specification promises the
 host: the register map, the AXI4-Lite port, the interrupt, the counters and
-logs, the ring registers and the abort. It drives ``s_axil_*`` with its own
-manager, which decides once per cycle, so a test can offer a read and a write
-in the same cycle, present the address and data of a write in either order,
-and hold ``bready`` or ``rready`` low. Every access puts random values in
-address bits 1:0 and in ``awprot`` and ``arprot``, and every response must be
-OKAY. A held response must not change, and every read of IRQ_STATUS checks
-``o_irq`` in the cycle of its address handshake. Expected register values come
-from the register map, written out in the test, and results come from the job
-model.
+logs, the ring registers and the abort. It drives ``s_axil_*`` with the
+AXI4-Lite manager that every top-level test shares, which decides once per
+cycle, so a test can offer a read and a write in the same cycle, present the
+address and data of a write in either order, set any write strobes, and hold
+``bready`` or ``rready`` low. A paused manager holds ``bready`` and ``rready``
+low and drives nothing else, so a test can drive the port by hand meanwhile.
+Every access puts random values in address bits 1:0 and in ``awprot`` and
+``arprot``, and every response must be OKAY. A held response must not change,
+and every read of IRQ_STATUS checks ``o_irq`` in the cycle of its address
+handshake. Expected register values come from the register map, written out
+in the test, and results come from the job model.
 
 .. list-table::
    :header-rows: 1

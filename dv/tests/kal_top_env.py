@@ -1,14 +1,16 @@
 import logging
 import random
 import re
+from collections import deque
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
-from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
-                           AxiStreamSource)
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import (ClockCycles, Event, FallingEdge, NextTimeStep, ReadOnly, RisingEdge,
+                             current_gpi_trigger)
+from cocotbext.axi import AxiBus, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from kal_axi_err_mem import KalAxiErrMem
 from kal_model import job as J
@@ -45,10 +47,300 @@ def pause_pattern(rng, busy):
         yield rng.random() < busy
 
 
+# AXI4-LITE MANAGER
+
+
+class Access:
+    """One register access and the cycles of its handshakes."""
+
+    def __init__(self, kind, address, data=0, strb=0xF, prot=0, at=0, data_at=None):
+        self.kind = kind
+        self.address = address
+        self.data = data
+        self.strb = strb
+        self.prot = prot
+        self.at = at
+        self.data_at = at if data_at is None else data_at
+        self.address_window = None
+        self.data_window = None
+        self.offer_window = None
+        self.response_window = None
+        self.resp = None
+        self.rdata = None
+        self.done = Event()
+
+    @property
+    def accepted(self):
+        if self.kind == "read":
+            return self.address_window
+        if self.address_window is None or self.data_window is None:
+            return None
+        return max(self.address_window, self.data_window)
+
+
+class LiteManager:
+    """AXI4-Lite manager of the s_axil port, deciding once per cycle at the falling edge.
+
+    A window is one clock cycle, numbered by simulation time. A handshake in window k completes at the rising edge
+    that ends it. A hold on a channel returns true for the windows in which it keeps a new address or data offer back,
+    or bready or rready low. A paused manager drives bready and rready low, offers nothing new, and once its offers
+    have been taken drives nothing at all, so another driver can use the port.
+    """
+
+    LIMIT = 100  # problems kept
+
+    def __init__(self, dut, problems, rng):
+        self.dut = dut
+        self.problems = problems
+        self.rng = rng
+        self.aw, self.w, self.ar = deque(), deque(), deque()
+        self.writes, self.reads = deque(), deque()
+        self.hold = dict.fromkeys(("aw", "w", "ar", "b", "r"))
+        self.offer = dict.fromkeys(("aw", "w", "ar"))
+        self.stalled = {"b": None, "r": None}
+        self.completed = []
+        self.on_window = []  # called with the window in every cycle sampled out of reset
+        self.on_response = []  # called with each access as its response is taken
+        self.window = 0
+        self.count = 0
+        self.driven = {}
+        self._watch = False
+        self._paused = False
+        self._refresh = True  # drive every input in the next cycle
+        self.wake = Event()
+        for name in ("awvalid", "wvalid", "arvalid", "bready", "rready"):
+            self._drive(name, 0, now=True)
+        cocotb.start_soon(self._run())
+
+    def now(self):
+        return int(get_sim_time("ns")) // CLOCK_NS
+
+    def problem(self, text):
+        self.count += 1
+        if self.count <= self.LIMIT:
+            self.problems.append(text)
+
+    @property
+    def watch(self):
+        """Samples every cycle, with or without traffic."""
+        return self._watch
+
+    @watch.setter
+    def watch(self, value):
+        self._watch = bool(value)
+        self.wake.set()
+
+    @property
+    def pause(self):
+        return self._paused
+
+    @pause.setter
+    def pause(self, value):
+        value = bool(value)
+        if value == self._paused:
+            return
+        self._paused = value
+        self.stalled = {"b": None, "r": None}
+        if value and isinstance(current_gpi_trigger(), ReadOnly):
+            cocotb.start_soon(self._stall())
+        elif value:
+            self._drive("bready", 0)
+            self._drive("rready", 0)
+        else:
+            # another driver may have used the port, so every input is driven again
+            self.driven.clear()
+            self._refresh = True
+        self.wake.set()
+
+    async def _stall(self):
+        # no signal takes a write in the read-only phase, so the readies fall in the next time step, before any edge
+        await NextTimeStep()
+        if self._paused:
+            self._drive("bready", 0)
+            self._drive("rready", 0)
+
+    # REQUESTS
+
+    def write_access(self, address, data, strb=0xF, at=0, data_at=None, prot=None):
+        access = Access("write", address, data, strb, self.rng.randrange(8) if prot is None else prot, at, data_at)
+        self.aw.append(access)
+        self.w.append(access)
+        self.writes.append(access)
+        self.wake.set()
+        return access
+
+    def read_access(self, address, at=0, prot=None):
+        access = Access("read", address, prot=self.rng.randrange(8) if prot is None else prot, at=at)
+        self.ar.append(access)
+        self.wake.set()
+        return access
+
+    async def finish(self, access):
+        await access.done.wait()
+        if access.resp is None:
+            self.problem(f"{access.kind} at 0x{access.address:03x} dropped by a reset")
+        elif access.resp != 0:
+            self.problem(f"{access.kind} at 0x{access.address:03x} answered {access.resp}, not OKAY")
+        return access
+
+    async def write_dword(self, address, value, strb=0xF):
+        return await self.finish(self.write_access(address, value, strb))
+
+    async def read_dword(self, address):
+        access = await self.finish(self.read_access(address))
+        return access.rdata
+
+    # DRIVER
+
+    def _held(self, channel, k):
+        hold = self.hold[channel]
+        return hold is not None and hold(k)
+
+    def _drive(self, name, value, now=False):
+        # only changes are written, because every write costs the simulator another evaluation
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, f"s_axil_{name}").value = Immediate(value) if now else value
+
+    def _pending(self):
+        return self.aw or self.w or self.ar or self.writes or self.reads
+
+    def _asleep(self):
+        if self._refresh:
+            return False
+        busy = any(self.offer.values()) or any(self.driven.get(f"{c}valid") for c in ("aw", "w", "ar"))
+        if self._paused:
+            return not busy
+        return not (busy or self._pending() or self._watch)
+
+    def _start(self, channel, queue, k, due):
+        if self.offer[channel] is None and queue and due(queue[0]) <= k and not self._paused \
+                and not self._held(channel, k):
+            self.offer[channel] = queue[0]
+        return self.offer[channel]
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            while self._asleep():
+                self.wake.clear()
+                await self.wake.wait()
+            await FallingEdge(dut.clk)
+            if self._asleep():
+                continue
+            k = self.now()
+            self.window = k
+            aw = w = ar = None
+            if dut.rst_n.value:
+                aw = self._start("aw", self.aw, k, lambda access: access.at)
+                w = self._start("w", self.w, k, lambda access: access.data_at)
+                ar = self._start("ar", self.ar, k, lambda access: access.at)
+            else:
+                self._reset()
+            bready = not self._paused and not self._held("b", k)
+            rready = not self._paused and not self._held("r", k)
+            self._drive("awvalid", int(aw is not None))
+            if aw is not None:
+                self._drive("awaddr", aw.address)
+                self._drive("awprot", aw.prot)
+            self._drive("wvalid", int(w is not None))
+            if w is not None:
+                self._drive("wdata", w.data)
+                self._drive("wstrb", w.strb)
+            self._drive("arvalid", int(ar is not None))
+            if ar is not None:
+                self._drive("araddr", ar.address)
+                self._drive("arprot", ar.prot)
+            self._drive("bready", int(bready))
+            self._drive("rready", int(rready))
+            self._refresh = False
+            await ReadOnly()
+            if dut.rst_n.value:
+                self._sample(k, aw, w, ar)
+            else:
+                self._reset()
+            if self.completed:
+                # callers resume after the read-only phase, so that they can drive signals at once
+                await NextTimeStep()
+                completed, self.completed = self.completed, []
+                for access in completed:
+                    access.done.set()
+
+    def _reset(self):
+        """Drops the offers, and every access that the block had taken in part, because reset forgets them."""
+        self.offer = dict.fromkeys(self.offer)
+        self.stalled = {"b": None, "r": None}
+        dropped = [a for a in self.writes if a.address_window is not None or a.data_window is not None]
+        dropped += [a for a in self.reads if a.address_window is not None]
+        if not dropped:
+            return
+        for name in ("aw", "w", "ar", "writes", "reads"):
+            setattr(self, name, deque(a for a in getattr(self, name) if a not in dropped))
+        self.completed += dropped
+
+    def _sample(self, k, aw, w, ar):
+        dut = self.dut
+        actual = {name: int(getattr(dut, f"s_axil_{name}").value)
+                  for name in ("awvalid", "wvalid", "arvalid", "bready", "rready")}
+        for name, value in actual.items():
+            if self.driven.get(name) != value:
+                self.problem(f"s_axil_{name} is {value} in cycle {k}, but the manager drives "
+                             f"{self.driven.get(name)}: another driver is on the port")
+                self.driven.pop(name, None)
+        for hook in self.on_window:
+            hook(k)
+        if aw is not None and actual["awvalid"] and int(dut.s_axil_awready.value):
+            aw.address_window = k
+            self.aw.popleft()
+            self.offer["aw"] = None
+        if w is not None and actual["wvalid"] and int(dut.s_axil_wready.value):
+            w.data_window = k
+            self.w.popleft()
+            self.offer["w"] = None
+        if ar is not None and actual["arvalid"] and int(dut.s_axil_arready.value):
+            ar.address_window = k
+            self.ar.popleft()
+            self.offer["ar"] = None
+            self.reads.append(ar)
+        if self._paused:
+            return
+        self._response("b", k, self.writes, int(dut.s_axil_bvalid.value), actual["bready"],
+                       lambda: (int(dut.s_axil_bresp.value), None))
+        self._response("r", k, self.reads, int(dut.s_axil_rvalid.value), actual["rready"],
+                       lambda: (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
+
+    def _response(self, channel, k, queue, valid, ready, payload):
+        stalled = self.stalled[channel]
+        self.stalled[channel] = None
+        if not valid:
+            if stalled is not None:
+                self.problem(f"{channel}valid dropped in cycle {k} before its response was taken")
+            return
+        value = payload()
+        if stalled is not None and value != stalled:
+            self.problem(f"{channel} response changed from {stalled} to {value} in cycle {k} while held")
+        head = queue[0] if queue else None
+        if head is None or head.accepted is None or head.accepted >= k:
+            self.problem(f"{channel}valid in cycle {k} without an accepted request")
+            return
+        if head.offer_window is None:
+            head.offer_window = k
+        if not ready:
+            self.stalled[channel] = value
+            return
+        head.response_window = k
+        head.resp, head.rdata = value
+        queue.popleft()
+        for hook in self.on_response:
+            hook(head)
+        self.completed.append(head)
+
+
 class TopEnv:
 
     def __init__(self, dut, seed=1, backpressure=0.0, watchdog_cycles=2_000_000, memory="ram"):
         self.dut = dut
+        self.seed = seed
         self.memory = memory  # "ram" for the cocotbext-axi RAM, "error" for the memory with error responses
         self.rng = random.Random(seed)
         self.backpressure = backpressure
@@ -74,7 +366,7 @@ class TopEnv:
         dut.rst_n.value = Immediate(0)
         dut.i_slot_tick.value = Immediate(0)
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.axil = LiteManager(dut, self.mismatches, random.Random(f"s_axil {self.seed}"))
         if self.memory == "error":
             self.ram = KalAxiErrMem(dut, dut.clk, dut.rst_n, size=1 << MEM_BITS, seed=self.rng.randrange(1 << 30))
         else:
@@ -84,7 +376,7 @@ class TopEnv:
                                    reset_active_level=False)
         self.uci = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_uci"), dut.clk, dut.rst_n,
                                  reset_active_level=False)
-        logs = [self.axil.write_if.log, self.axil.read_if.log, self.llr.log, self.uci.log]
+        logs = [self.llr.log, self.uci.log]
         if self.memory != "error":
             logs += [self.ram.write_if.log, self.ram.read_if.log]
         for log in logs:
@@ -110,12 +402,14 @@ class TopEnv:
         else:
             channels = [ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
                         ram.read_if.ar_channel, ram.read_if.r_channel]
-        channels += [self.llr, self.uci, axil.write_if.aw_channel, axil.write_if.w_channel, axil.write_if.b_channel,
-                     axil.read_if.ar_channel, axil.read_if.r_channel]
+        channels += [self.llr, self.uci]
         for channel in channels:
             channel.set_pause_generator(pause_pattern(random.Random(rng.random()), busy) if busy else None)
             if not busy:
                 channel.pause = False
+        for name in ("aw", "w", "b", "ar", "r"):
+            pattern = pause_pattern(random.Random(rng.random()), busy) if busy else None
+            axil.hold[name] = (lambda k, pattern=pattern: next(pattern)) if busy else None
 
     def _hook_ram(self):
         env = self
@@ -212,8 +506,8 @@ class TopEnv:
     def offset(self, name):
         return name if isinstance(name, int) else REGS[name]
 
-    async def write(self, name, value):
-        await self.axil.write_dword(self.offset(name), value)
+    async def write(self, name, value, strb=0xF):
+        await self.axil.write_dword(self.offset(name), value, strb)
 
     async def read(self, name):
         return await self.axil.read_dword(self.offset(name))

@@ -705,7 +705,8 @@ async def abort_waiting(dut):
 
 
 async def raw_read_first_cycle(dut, offset):
-    """Read with arvalid set before reset ends, so the handshake can complete in the first cycle."""
+    """Read with arvalid set before reset ends, so the handshake can complete in the first cycle. Returns arready in
+    that cycle, the data and response of the first read response, and the number of responses in 20 cycles."""
     await FallingEdge(dut.clk)
     dut.s_axil_araddr.value = offset
     dut.s_axil_arprot.value = 0
@@ -716,14 +717,14 @@ async def raw_read_first_cycle(dut, offset):
     first_cycle_ready = int(dut.s_axil_arready.value)
     await FallingEdge(dut.clk)
     dut.s_axil_arvalid.value = 0
+    responses = []
     for _ in range(20):
         if int(dut.s_axil_rvalid.value):
-            break
+            responses.append((int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)))
         await FallingEdge(dut.clk)
-    value = int(dut.s_axil_rdata.value)
-    await FallingEdge(dut.clk)
     dut.s_axil_rready.value = 0
-    return first_cycle_ready, value
+    value, resp = responses[0] if responses else (None, None)
+    return first_cycle_ready, value, resp, len(responses)
 
 
 @cocotb.test()
@@ -808,25 +809,22 @@ async def reset_cases(dut):
                      "after reset mid burst")
     await run_and_check(env, board, 1)
 
-    # reset alone, then a read in the first cycle after it
+    # reset alone, then a read in the first cycle after it, driven by hand while the register manager is paused
     cocotb.log.info("reset alone")
+    env.axil.pause = True
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
-    ready, value = await raw_read_first_cycle(dut, REGS["ID"])
+    ready, value, resp, responses = await raw_read_first_cycle(dut, REGS["ID"])
+    env.axil.pause = False
     assert ready == 1, "arready low in the first cycle after reset"
+    assert responses == 1, f"{responses} read responses to the one raw read"
     assert value == REGS["ID_VALUE"], f"ID read 0x{value:x} in the first cycle after reset"
+    assert resp == 0, f"raw read response is {resp}, not OKAY"
 
-    # The register master's read sink also took that response, so it is drained here, or the next read through the
-    # master would return it. DEADLINE_TICKS resets to another value than ID, so a stale response would show.
-    responses = env.axil.read_if.r_channel
-    assert responses.count() == 1, f"{responses.count()} read responses to the one raw read"
-    stale = responses.recv_nowait()
-    assert int(stale.rdata) == REGS["ID_VALUE"], f"raw read response carries 0x{int(stale.rdata):x}"
-    assert int(stale.rresp) == 0, f"raw read response is {int(stale.rresp)}, not OKAY"
+    # DEADLINE_TICKS resets to another value than ID, so a stale response would show
     assert REGS["DEADLINE_TICKS_RESET"] != REGS["ID_VALUE"]
     assert await env.read("DEADLINE_TICKS") == REGS["DEADLINE_TICKS_RESET"], "register read after the raw read"
-    assert responses.empty(), "read responses left after the register read"
     assert env.reset_cycles > 0
     env.finish()
 

@@ -384,7 +384,7 @@ async def descriptor_beat_errors(dut):
                               step_timing=True)
     # a write to the counter clears it, and the next error counts from 0
     bench.mem.set_delays(0.3, latency=4)
-    await bench.env.axil.write(REGS["ERR_COUNT_FETCH"] + 1, b"\x00")
+    await bench.env.axil.write_dword(REGS["ERR_COUNT_FETCH"] + 1, 0, strb=0b0010)
     bench.counters["FETCH"] = 0
     await bench.check_counters("after clearing ERR_COUNT_FETCH with one strobe")
     await descriptor_case(bench, 1, DECERR, (7,), "UCI", "low ring DECERR on beat 7 after the counter clear")
@@ -680,13 +680,6 @@ async def release_with_access(dut, write_offset, write_value, read_offset):
     return ready, read_value, rresp, bresp
 
 
-def drop_stray_responses(env):
-    """The register master's response sinks also see the responses of the raw accesses. They are dropped, because
-    the master would take them for the answers to its next requests."""
-    env.axil.read_if.r_channel.clear()
-    env.axil.write_if.b_channel.clear()
-
-
 @cocotb.test()
 async def reset_in_error_burst(dut):
     """Covers: reset in the middle of a failing descriptor read, candidate-list read and result write, a register
@@ -755,14 +748,16 @@ async def reset_in_error_burst(dut):
             in_flight = [b for b in mem.bursts if b.channel == "read" and b.failed and b.done_cycle is None]
             bench.expect(in_flight, f"reset in a failing {phase}: no failing burst in flight at the reset")
 
-        # reset, then a write and a read offered in the first cycle after it
+        # reset, then a write and a read offered in the first cycle after it, driven by hand while the register
+        # manager is paused
+        env.axil.pause = True
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
         mem.set_delays(0.0)
         ready, count, rresp, bresp = await release_with_access(dut, REGS["IRQ_ENABLE"], REGS["IRQ_FETCH_ERROR"],
                                                                 REGS["ERR_COUNT_FETCH"])
-        drop_stray_responses(env)
+        env.axil.pause = False
         label = f"reset in a failing {phase}"
         bench.expect(all(ready.values()), f"{label}: readies in the first cycle after reset {ready}")
         bench.expect(count == 0, f"{label}: ERR_COUNT_FETCH read {count} in the first cycle after reset")

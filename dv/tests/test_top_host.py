@@ -1,19 +1,17 @@
 import os
 import random
 from bisect import bisect_right
-from collections import deque
 
 import cocotb
 import numpy as np
 import pytest
-from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles
 
 import kal_sim
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
-from kal_top_env import CLOCK_NS, TopEnv
+from kal_top_env import TopEnv
 
 # REGISTER MAP
 
@@ -121,101 +119,49 @@ class RegisterModel:
                 self.values[f"{prefix}_CONSUMER"] = 0
 
 
-# AXI4-LITE MANAGER
+# BENCH
 
 
-class Access:
-    """One register access and the cycles of its handshakes."""
+class HostEnv(TopEnv):
+    """TopEnv that samples o_irq in every cycle the register manager samples, and follows IRQ_ENABLE."""
 
-    def __init__(self, kind, address, data=0, strb=0xF, prot=0, at=0, data_at=None):
-        self.kind = kind
-        self.address = address
-        self.data = data
-        self.strb = strb
-        self.prot = prot
-        self.at = at
-        self.data_at = at if data_at is None else data_at
-        self.address_window = None
-        self.data_window = None
-        self.offer_window = None
-        self.response_window = None
-        self.resp = None
-        self.rdata = None
-        self.done = Event()
-
-    @property
-    def accepted(self):
-        if self.kind == "read":
-            return self.address_window
-        if self.address_window is None or self.data_window is None:
-            return None
-        return max(self.address_window, self.data_window)
-
-
-class LitePort:
-    """Hand-driven AXI4-Lite manager on the s_axil port, deciding once per cycle at the falling edge.
-
-    A window is one clock cycle, numbered by simulation time. A handshake in window k completes at the rising edge
-    that ends it. With `watch` set, o_irq is sampled in every window.
-    """
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
-        self.aw, self.w, self.ar = deque(), deque(), deque()
-        self.writes, self.reads = deque(), deque()
-        self.hold = {"b": None, "r": None}
-        self.stalled = {"b": None, "r": None}
-        self.watch = False
+    async def start(self, reset_cycles=5, watch=False):
+        await super().start(reset_cycles)
         self.irq_samples = {}
         self.enable_log = [(0, 0)]
-        self.problems = []
-        self.window = 0
-        self.driven = {}
-        self.wake = Event()
-        cocotb.start_soon(self._run())
+        self.axil.on_window.append(self._sample_irq)
+        self.axil.on_response.append(self._follow_irq)
+        self.axil.watch = watch
 
-    def now(self):
-        return int(get_sim_time("ns")) // CLOCK_NS
+    async def reset(self, cycles=4):
+        await super().reset(cycles)
+        self.enable_log.append((self.axil.now(), 0))
 
-    def problem(self, text):
-        if len(self.problems) < 100:
-            self.problems.append(text)
+    def expect(self, condition, message):
+        if not condition:
+            self.mismatches.append(message)
 
-    # REQUESTS
+    # INTERRUPT
 
-    def write_access(self, address, data, strb=0xF, at=0, data_at=None, prot=None):
-        access = Access("write", address, data, strb, self.rng.randrange(8) if prot is None else prot, at, data_at)
-        self.aw.append(access)
-        self.w.append(access)
-        self.writes.append(access)
-        self.wake.set()
-        return access
+    def _sample_irq(self, window):
+        self.irq_samples[window] = int(self.dut.o_irq.value)
 
-    def read_access(self, address, at=0, prot=None):
-        access = Access("read", address, prot=self.rng.randrange(8) if prot is None else prot, at=at)
-        self.ar.append(access)
-        self.wake.set()
-        return access
-
-    async def finish(self, access):
-        await access.done.wait()
-        if access.resp != 0:
-            self.problem(f"{access.kind} at 0x{access.address:03x} answered {access.resp}, not OKAY")
-        return access
-
-    async def write_dword(self, address, value, strb=0xF):
-        return await self.finish(self.write_access(address, value, strb))
-
-    async def read_dword(self, address):
-        access = await self.finish(self.read_access(address))
-        return access.rdata
-
-    # WINDOW LOOKUPS
+    def _follow_irq(self, access):
+        if access.kind == "write" and access.address & 0xFFC == OFFSET["IRQ_ENABLE"]:
+            # IRQ_ENABLE takes its new value at the end of the cycle after the handshakes
+            previous = self.enable_log[-1][1]
+            merged = (previous & ~lanes(access.strb) | access.data & lanes(access.strb)) & IRQ_ALL
+            self.enable_log.append((access.accepted + 2, merged))
+        if access.kind == "read" and access.address & 0xFFC == OFFSET["IRQ_STATUS"] and self.axil.watch:
+            window = access.address_window
+            want = int(bool(access.rdata & self.enable_at(window)))
+            if self.irq_at(window) != want:
+                self.expect(False, f"o_irq {self.irq_at(window)} in cycle {window}, where IRQ_STATUS read "
+                                   f"0x{access.rdata:x} and IRQ_ENABLE is 0x{self.enable_at(window):x}")
 
     def irq_at(self, window):
         if window not in self.irq_samples:
-            self.problem(f"o_irq was not sampled in cycle {window}")
+            self.expect(False, f"o_irq was not sampled in cycle {window}")
         return self.irq_samples.get(window)
 
     def enable_at(self, window):
@@ -228,160 +174,16 @@ class LitePort:
             return None
         rise = min(rises)
         missing = [k for k in range(window, rise) if k not in self.irq_samples]
-        if missing:
-            self.problem(f"o_irq not sampled in cycles {missing[:4]} before its rise in cycle {rise}")
+        self.expect(not missing, f"o_irq not sampled in cycles {missing[:4]} before its rise in cycle {rise}")
         return rise
 
-    def note_reset(self):
-        self.enable_log.append((self.now(), 0))
-        self.stalled = {"b": None, "r": None}
-        # the paused register master writes its ready outputs once after a reset, so every input is driven again
-        self.driven.clear()
-
-    # DRIVER
-
-    def _held(self, channel, k):
-        hold = self.hold[channel]
-        return hold is not None and hold(k)
-
-    def _drive(self, name, value):
-        # only changes are written, because every write costs the simulator another evaluation
-        if self.driven.get(name) != value:
-            self.driven[name] = value
-            getattr(self.dut, f"s_axil_{name}").value = value
-
-    def _pending(self):
-        return self.aw or self.w or self.ar or self.writes or self.reads
-
-    async def _run(self):
-        dut = self.dut
-        offered = True
-        while True:
-            if not offered and not self._pending() and not self.watch:
-                self.wake.clear()
-                await self.wake.wait()
-            await FallingEdge(dut.clk)
-            k = self.now()
-            self.window = k
-            aw = self.aw[0] if self.aw and self.aw[0].at <= k else None
-            w = self.w[0] if self.w and self.w[0].data_at <= k else None
-            ar = self.ar[0] if self.ar and self.ar[0].at <= k else None
-            bready = not self._held("b", k)
-            rready = not self._held("r", k)
-            self._drive("awvalid", int(aw is not None))
-            if aw is not None:
-                self._drive("awaddr", aw.address)
-                self._drive("awprot", aw.prot)
-            self._drive("wvalid", int(w is not None))
-            if w is not None:
-                self._drive("wdata", w.data)
-                self._drive("wstrb", w.strb)
-            self._drive("arvalid", int(ar is not None))
-            if ar is not None:
-                self._drive("araddr", ar.address)
-                self._drive("arprot", ar.prot)
-            self._drive("bready", int(bready))
-            self._drive("rready", int(rready))
-            offered = aw is not None or w is not None or ar is not None
-            await ReadOnly()
-            if not dut.rst_n.value:
-                continue
-            self._sample(k, aw, w, ar, bready, rready)
-
-    def _sample(self, k, aw, w, ar, bready, rready):
-        dut = self.dut
-        # The paused register master may still write a ready output at a clock edge, so the handshakes use the
-        # values on the port and a stale input is driven again in the next cycle.
-        actual = {name: int(getattr(dut, f"s_axil_{name}").value)
-                  for name in ("awvalid", "wvalid", "arvalid", "bready", "rready")}
-        for name, value in actual.items():
-            if self.driven.get(name) != value:
-                self.driven.pop(name, None)
-        self.irq_samples[k] = int(dut.o_irq.value)
-        if aw is not None and actual["awvalid"] and int(dut.s_axil_awready.value):
-            aw.address_window = k
-            self.aw.popleft()
-        if w is not None and actual["wvalid"] and int(dut.s_axil_wready.value):
-            w.data_window = k
-            self.w.popleft()
-        if ar is not None and actual["arvalid"] and int(dut.s_axil_arready.value):
-            ar.address_window = k
-            self.ar.popleft()
-            self.reads.append(ar)
-        self._response("b", k, self.writes, int(dut.s_axil_bvalid.value), actual["bready"],
-                       lambda: (int(dut.s_axil_bresp.value), None))
-        self._response("r", k, self.reads, int(dut.s_axil_rvalid.value), actual["rready"],
-                       lambda: (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
-
-    def _response(self, channel, k, queue, valid, ready, payload):
-        stalled = self.stalled[channel]
-        self.stalled[channel] = None
-        if not valid:
-            if stalled is not None:
-                self.problem(f"{channel}valid dropped in cycle {k} before its response was taken")
-            return
-        value = payload()
-        if stalled is not None and value != stalled:
-            self.problem(f"{channel} response changed from {stalled} to {value} in cycle {k} while held")
-        head = queue[0] if queue else None
-        if head is None or head.accepted is None or head.accepted >= k:
-            self.problem(f"{channel}valid in cycle {k} without an accepted request")
-            return
-        if head.offer_window is None:
-            head.offer_window = k
-        if not ready:
-            self.stalled[channel] = value
-            return
-        head.response_window = k
-        head.resp, head.rdata = value
-        queue.popleft()
-        if head.kind == "write" and head.address & 0xFFC == OFFSET["IRQ_ENABLE"]:
-            # IRQ_ENABLE takes its new value at the end of the cycle after the handshakes
-            previous = self.enable_log[-1][1]
-            merged = (previous & ~lanes(head.strb) | head.data & lanes(head.strb)) & IRQ_ALL
-            self.enable_log.append((head.accepted + 2, merged))
-        if head.kind == "read" and head.address & 0xFFC == OFFSET["IRQ_STATUS"] and self.watch:
-            window = head.address_window
-            want = int(bool(head.rdata & self.enable_at(window)))
-            if self.irq_at(window) != want:
-                self.problem(f"o_irq {self.irq_at(window)} in cycle {window}, where IRQ_STATUS read "
-                             f"0x{head.rdata:x} and IRQ_ENABLE is 0x{self.enable_at(window):x}")
-        head.done.set()
-
-
-# BENCH
-
-
-class HostEnv(TopEnv):
-    """TopEnv whose AXI4-Lite port is driven by LitePort."""
-
-    async def start(self, reset_cycles=5, watch=False):
-        await super().start(reset_cycles)
-        master = self.axil
-        for channel in (master.write_if.aw_channel, master.write_if.w_channel, master.write_if.b_channel,
-                        master.read_if.ar_channel, master.read_if.r_channel):
-            channel.pause = True
-        # the paused channels drive their outputs low at the next edge, and from then on LitePort owns the port
-        await ClockCycles(self.dut.clk, 2)
-        self.port = LitePort(self.dut, random.Random(self.rng.random()))
-        self.port.watch = watch
-        self.axil = self.port
-        await ClockCycles(self.dut.clk, 2)
-
-    async def reset(self, cycles=4):
-        await super().reset(cycles)
-        await ClockCycles(self.dut.clk, 2)
-        self.port.note_reset()
-
-    def expect(self, condition, message):
-        if not condition:
-            self.mismatches.append(message)
+    # REGISTERS
 
     async def read_reg(self, name):
         return await self.read(OFFSET[name])
 
     async def write_reg(self, name, value, strb=0xF):
-        await self.port.write_dword(OFFSET[name], value, strb)
+        await self.write(OFFSET[name], value, strb)
 
     async def expect_reg(self, name, want, label):
         got = await self.read_reg(name)
@@ -398,10 +200,6 @@ class HostEnv(TopEnv):
             if self.cycle - start > timeout:
                 raise AssertionError(f"STATUS & 0x{mask:x} never reached 0x{value:x}")
             await ClockCycles(self.dut.clk, 4)
-
-    def finish(self):
-        self.mismatches += self.port.problems
-        super().finish()
 
 
 def address_field(env, address):
@@ -539,7 +337,7 @@ async def register_map(dut):
         if NAME_AT.get(word, "").endswith("SIZE") and not strb:
             # whether a SIZE write without strobes clears the indices is not specified
             strb = 1 << rng.randrange(4)
-        await env.port.write_dword(word | rng.randrange(4), value, strb)
+        await env.axil.write_dword(word | rng.randrange(4), value, strb)
         model.write(word, value, strb)
         want = model.read(word)
         got = await env.read(word | rng.randrange(4))
@@ -578,7 +376,7 @@ async def register_map(dut):
 
 async def quiet(env, cycles=4):
     await ClockCycles(env.dut.clk, cycles)
-    return env.port.now() + 2
+    return env.axil.now() + 2
 
 
 @cocotb.test()
@@ -586,11 +384,12 @@ async def axil_handshakes(dut):
     """Reads and writes offered in the same cycle, write timing against o_irq, address and data channels in either
     order, and back-to-back accesses with bready and rready held low."""
     env = await start_host(dut, seed=302)
-    port = env.port
+    manager = env.axil
     rng = env.rng
 
     # o_irq needs a status bit, and an abort with no job held sets ABORT_DONE at once
     await env.write_reg("CTRL", CTRL_ABORT)
+    await ClockCycles(dut.clk, 16)
     await env.expect_reg("IRQ_STATUS", IRQ["ABORT_DONE"], "abort with no job")
 
     # WRITE TIMING AGAINST O_IRQ
@@ -601,18 +400,18 @@ async def axil_handshakes(dut):
         at = await quiet(env)
         skew = rng.randrange(-3, 4) if step >= 4 else 0
         hold = rng.randrange(0, 6) if step >= 6 else 0
-        port.hold["b"] = (lambda k, end=at + max(0, skew) + 2 + hold: k < end) if hold else None
-        access = port.write_access(OFFSET["IRQ_ENABLE"], value, at=at + max(0, -skew), data_at=at + max(0, skew))
-        await port.finish(access)
-        port.hold["b"] = None
+        manager.hold["b"] = (lambda k, end=at + max(0, skew) + 2 + hold: k < end) if hold else None
+        access = manager.write_access(OFFSET["IRQ_ENABLE"], value, at=at + max(0, -skew), data_at=at + max(0, skew))
+        await manager.finish(access)
+        manager.hold["b"] = None
         effect = access.accepted + 2
         env.expect(access.offer_window == effect,
                    f"IRQ_ENABLE write {step}: bvalid first high in cycle {access.offer_window}, handshakes done in "
                    f"cycle {access.accepted}")
         want = int(bool(value))
-        env.expect(port.irq_at(effect - 1) != want and port.irq_at(effect) == want,
+        env.expect(env.irq_at(effect - 1) != want and env.irq_at(effect) == want,
                    f"IRQ_ENABLE write {step} with handshakes in cycle {access.accepted}: o_irq "
-                   f"{port.irq_at(effect - 1)} then {port.irq_at(effect)} in cycles {effect - 1} and {effect}, "
+                   f"{env.irq_at(effect - 1)} then {env.irq_at(effect)} in cycles {effect - 1} and {effect}, "
                    f"expected the change to {want} in cycle {effect}")
         samples.append((access.address_window, access.data_window))
     env.expect(any(a < d for a, d in samples) and any(d < a for a, d in samples) and any(a == d for a, d in samples),
@@ -626,10 +425,10 @@ async def axil_handshakes(dut):
         old = await env.read_reg(name)
         value = rng.randrange(1, 1 << 11)
         at = await quiet(env)
-        write = port.write_access(OFFSET[name], value, at=at)
-        read = port.read_access(OFFSET[name] | rng.randrange(4), at=at + step % 5 - 1)
-        await port.finish(write)
-        await port.finish(read)
+        write = manager.write_access(OFFSET[name], value, at=at)
+        read = manager.read_access(OFFSET[name] | rng.randrange(4), at=at + step % 5 - 1)
+        await manager.finish(write)
+        await manager.finish(read)
         distance = read.address_window - write.accepted
         offsets.add(distance)
         want = value if distance >= 2 else old
@@ -642,11 +441,11 @@ async def axil_handshakes(dut):
     # BREADY HELD LOW OVER QUEUED WRITES
     values = [0x1111, 0x2222, 0x3333, 0x0444]
     at = await quiet(env)
-    port.hold["b"] = lambda k, end=at + 30: k < end
-    writes = [port.write_access(OFFSET["METRIC_THR"], v) for v in values]
+    manager.hold["b"] = lambda k, end=at + 30: k < end
+    writes = [manager.write_access(OFFSET["METRIC_THR"], v) for v in values]
     for access in writes:
-        await port.finish(access)
-    port.hold["b"] = None
+        await manager.finish(access)
+    manager.hold["b"] = None
     env.expect([a.response_window for a in writes] == sorted(a.response_window for a in writes)
                and writes[0].response_window >= at + 30, "write responses out of order or taken while held")
     await env.expect_reg("METRIC_THR", values[-1], "after queued writes")
@@ -656,33 +455,33 @@ async def axil_handshakes(dut):
     want = [REGISTERS[n][2] for n in names]
     want[names.index("METRIC_THR")] = values[-1]
     at = await quiet(env)
-    port.hold["r"] = lambda k, end=at + 25: k < end
-    reads = [port.read_access(OFFSET[n] | rng.randrange(4)) for n in names]
-    got = [(await port.finish(access)).rdata for access in reads]
-    port.hold["r"] = None
+    manager.hold["r"] = lambda k, end=at + 25: k < end
+    reads = [manager.read_access(OFFSET[n] | rng.randrange(4)) for n in names]
+    got = [(await manager.finish(access)).rdata for access in reads]
+    manager.hold["r"] = None
     env.expect(got == want, f"queued reads returned {[hex(v) for v in got]}, expected {[hex(v) for v in want]}")
 
     # RANDOM MIX WITH BOTH RESPONSES HELD AT RANDOM
     # A read returns the newest write whose handshakes ended at least two cycles before the read's handshake.
-    port.hold["b"] = lambda k: rng.random() < 0.5
-    port.hold["r"] = lambda k: rng.random() < 0.5
+    manager.hold["b"] = lambda k: rng.random() < 0.5
+    manager.hold["r"] = lambda k: rng.random() < 0.5
     registers = ("METRIC_THR", "SHADOW_MARGIN", "IRQ_ENABLE")
     history = {name: [(-1, await env.read_reg(name))] for name in registers}
     accesses = []
     for step in range(160):
         name = rng.choice(registers)
-        at = port.now() + rng.randrange(0, 3)
+        at = manager.now() + rng.randrange(0, 3)
         if rng.random() < 0.5:
             value = rng.randrange(1 << 12)
-            accesses.append((name, port.write_access(OFFSET[name], value, at=at, data_at=at + rng.randrange(-1, 2)),
+            accesses.append((name, manager.write_access(OFFSET[name], value, at=at, data_at=at + rng.randrange(-1, 2)),
                              value))
         else:
-            accesses.append((name, port.read_access(OFFSET[name] | rng.randrange(4), at=at), None))
+            accesses.append((name, manager.read_access(OFFSET[name] | rng.randrange(4), at=at), None))
         if rng.random() < 0.3:
             await ClockCycles(dut.clk, rng.randrange(1, 4))
     for _, access, _ in accesses:
-        await port.finish(access)
-    port.hold["b"] = port.hold["r"] = None
+        await manager.finish(access)
+    manager.hold["b"] = manager.hold["r"] = None
     for name, access, value in accesses:
         if access.kind == "write":
             history[name].append((access.accepted, value & REGISTERS[name][3]))
@@ -746,8 +545,8 @@ async def wait_rings(env, targets, timeout=100_000):
 async def same_cycle_sweep(env, causes, board, name, data, strb):
     """Clears `name` with a write that takes effect a few cycles before, in, and after the cycle a malformed
     high-ring job retires. The cause must win in its own cycle."""
-    port = env.port
-    port.watch = True
+    manager = env.axil
+    manager.watch = True
     await env.write_reg("IRQ_ENABLE", IRQ["MALFORMED"])
     delay = None
     seen = set()
@@ -758,16 +557,16 @@ async def same_cycle_sweep(env, causes, board, name, data, strb):
         await ClockCycles(env.dut.clk, 8)
         await post_empty(env, 0, malformed_high(0x6600 + trial, trial), f"sweep {name} {trial}", board,
                          publish=False)
-        producer = await port.finish(port.write_access(OFFSET["HIGH_PRODUCER"], env.producer[0]))
+        producer = await manager.finish(manager.write_access(OFFSET["HIGH_PRODUCER"], env.producer[0]))
         start = producer.accepted
         clear = None
         if delay is not None:
             offset = (0, -1, 1, -2, 2, 0, -1, 1, 0, -3, 3, 0, 0, 0, 0)[trial - 1]
             at = start + delay + offset - 2
-            clear = port.write_access(OFFSET[name] | env.rng.randrange(4), data, strb, at=at)
-            await port.finish(clear)
+            clear = manager.write_access(OFFSET[name] | env.rng.randrange(4), data, strb, at=at)
+            await manager.finish(clear)
         await wait_rings(env, {0: env.producer[0]})
-        rise = port.irq_rise_after(start)
+        rise = env.irq_rise_after(start)
         if rise is None:
             env.expect(False, f"sweep {name} {trial}: o_irq never rose for MALFORMED")
             return
@@ -788,12 +587,12 @@ async def same_cycle_sweep(env, causes, board, name, data, strb):
         label = f"{name} cleared in cycle {effect}, MALFORMED raised in cycle {rise}"
         await causes.check(label)
         if name == "IRQ_STATUS" and not survives:
-            env.expect(port.irq_at(effect - 1) == 1 and port.irq_at(effect) == 0,
+            env.expect(env.irq_at(effect - 1) == 1 and env.irq_at(effect) == 0,
                        f"{label}: o_irq did not fall in cycle {effect}")
         if {-1, 0, 1} <= seen and trial >= 5:
             break
     env.expect({-1, 0, 1} <= seen, f"{name} sweep never cleared before, in and after the cause's cycle: {seen}")
-    port.watch = False
+    manager.watch = False
     await causes.clear(IRQ_ALL)
 
 
@@ -1174,7 +973,6 @@ def descriptor_reads(env, ring, index, after):
 
 async def held_abort(env, board, enable_before, label):
     """An abort that a held result write keeps open: CTRL writes while ABORTING is 1 change nothing."""
-    port = env.port
     await env.write_reg("IRQ_STATUS", IRQ_ALL)
     await env.enable()
     index, _, _, _ = await post_waiting(env, 0x8100 + enable_before, 0x3300 + enable_before, board)
