@@ -172,7 +172,9 @@ Top-level tests
 ``test_top.py`` drives ``kal_top`` through cocotbext-axi on every port but
 ``s_axil``, which the register manager of ``kal_top_env.py`` drives, with a
 scoreboard that checks each result record against the job model once every
-job has retired.
+job has retired. Mismatches are collected and reported by ``finish()``. A test
+that ends in an exception before it still logs them, and the environment's own
+time-outs name the first one in their message.
 
 .. list-table::
    :header-rows: 1

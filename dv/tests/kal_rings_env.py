@@ -318,14 +318,14 @@ class RingsEnv(TopEnv):
         start = self.cycle
         while (await self.read("STATUS")) & mask != value:
             if self.cycle - start > timeout:
-                raise AssertionError(f"STATUS & 0x{mask:x} never read 0x{value:x} in {timeout} cycles")
+                raise self.failure(f"STATUS & 0x{mask:x} never read 0x{value:x} in {timeout} cycles")
             await ClockCycles(self.dut.clk, poll)
 
     async def wait_read(self, address, length, after=0, timeout=50_000):
         start = self.cycle
         while self.first_read(address, length, after) is None:
             if self.cycle - start > timeout:
-                raise AssertionError(f"no read of 0x{address:x} in {timeout} cycles")
+                raise self.failure(f"no read of 0x{address:x} in {timeout} cycles")
             await ClockCycles(self.dut.clk, 4)
 
     # CHECKS

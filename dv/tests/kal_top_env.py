@@ -355,6 +355,7 @@ class TopEnv:
         self.irq_rises = 0
         self.tick_count = 0
         self.mismatches = []
+        self.finished = False
         self.uci_frames = []
         self.reset_cycles = 0
 
@@ -387,6 +388,7 @@ class TopEnv:
             self.set_backpressure(self.backpressure)
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._uci_monitor())
+        cocotb.start_soon(self._report_at_end())
         await ClockCycles(dut.clk, reset_cycles)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -452,7 +454,7 @@ class TopEnv:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if self.cycle >= self.watchdog_cycles:
-                raise AssertionError(f"watchdog: test still running after {self.cycle} cycles")
+                raise self.failure(f"watchdog: test still running after {self.cycle} cycles")
             await ReadOnly()
             if not dut.rst_n.value:
                 self.reset_cycles += 1
@@ -574,14 +576,14 @@ class TopEnv:
         start = self.cycle
         while (await self.consumer(ring)) != value:
             if self.cycle - start > timeout:
-                raise AssertionError(f"ring {ring}: CONSUMER not at {value} after {timeout} cycles")
+                raise self.failure(f"ring {ring}: CONSUMER not at {value} after {timeout} cycles")
             await ClockCycles(self.dut.clk, poll)
 
     async def wait_idle(self, timeout=400_000, poll=64):
         start = self.cycle
         while (await self.read("STATUS")) & REGS["STATUS_BUSY"]:
             if self.cycle - start > timeout:
-                raise AssertionError(f"STATUS.BUSY still set after {timeout} cycles")
+                raise self.failure(f"STATUS.BUSY still set after {timeout} cycles")
             await ClockCycles(self.dut.clk, poll)
 
     # STREAMS AND TICKS
@@ -634,7 +636,28 @@ class TopEnv:
             self.mismatches.append(f"{label}: {diff}")
         return got
 
+    def recorded(self):
+        return self.mismatches + (self.ram.problems if self.memory == "error" else [])
+
+    def failure(self, message):
+        """Error for a check that ends the test at once, naming the first mismatch recorded before it."""
+        earlier = self.recorded()
+        if earlier:
+            message += f" (earlier mismatches: {len(earlier)}, the first: {earlier[0]})"
+        return AssertionError(message)
+
+    async def _report_at_end(self):
+        # An exception that ends the test skips finish(), so the mismatches are logged when the test's tasks end.
+        try:
+            await Event().wait()
+        finally:
+            left = [] if self.finished else self.recorded()
+            if left:
+                cocotb.log.error(f"the test ended before finish(), with these mismatches ({len(left)}):\n  " +
+                                 "\n  ".join(left[:40]))
+
     def finish(self):
+        self.finished = True
         if self.memory == "error":
             self.mismatches += self.ram.problems
         assert not self.mismatches, "\n".join(self.mismatches[:40])

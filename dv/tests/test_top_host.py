@@ -198,7 +198,7 @@ class HostEnv(TopEnv):
         start = self.cycle
         while (await self.status()) & mask != value:
             if self.cycle - start > timeout:
-                raise AssertionError(f"STATUS & 0x{mask:x} never reached 0x{value:x}")
+                raise self.failure(f"STATUS & 0x{mask:x} never reached 0x{value:x}")
             await ClockCycles(self.dut.clk, 4)
 
 
@@ -860,7 +860,7 @@ class LightEnv(HostEnv):
             await ClockCycles(self.dut.clk, 64)
             self.cycle += 64
             if self.cycle >= self.watchdog_cycles:
-                raise AssertionError(f"watchdog: test still running after {self.cycle} cycles")
+                raise self.failure(f"watchdog: test still running after {self.cycle} cycles")
 
 
 RING_SIZES = tuple(range(1, 13))

@@ -268,7 +268,6 @@ read address of kal_llr_norm became a counter.
   says a write changes only its strobed bytes, and the counters' write-to-clear needs a strobe. It was found by
   test_top_host.py, which leaves the case out. The fix is one term in kal_regs, and it waits for the next layout
   run of kal_regs, whose present layout is signed off.
-- `TopEnv.check` collects mismatches and raises them only at `finish()`, so an exception before that hides them.
 - test_list.py runs the three seeds of each configuration one after another in one pytest node, so a failing seed
   ends the node before the seeds after it. Each seed keeps its own log, and the failure names the seed and its replay
   command.
