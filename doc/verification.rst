@@ -469,14 +469,22 @@ in the test, and results come from the job model.
        held, and CTRL writes ignored during an abort held open by a result
        write, from ENABLE 1 and from ENABLE 0.
      - 306
+   * - writes_without_strobes
+     - A write with WSTRB 0 of all ones, all zeros and a value the register
+       would take, to every writable register, changes nothing. It runs once
+       with ENABLE and BUSY set and once with both clear, so that the ring
+       registers would take the write, while a job waits for its bank, a UCI
+       packet is held on the port, the ring indices, counters and cycle
+       registers are not 0 and interrupts are pending. The whole map is read
+       after each write, and the held packet and the results are checked.
+     - 307
 
 A wrap at SIZE s takes 2^s + 1 jobs per ring, so the regression wraps SIZE 1
 to 5, and ``KAL_HOST_WRAP_MAX=12`` wraps every size in about 250,000 cycles
 (run by hand up to 8). Counter saturation, WATCHDOG, the wraps of
 SLOT_TICK_COUNT and DROPPED_BEATS, WAIT_TICKS sampling, and the same-cycle
 rules of the Concurrency section other than the two swept here are left to
-``test_regs.py``. A SIZE write without strobes is left out, see the known
-issues.
+``test_regs.py``.
 
 Requirement targets
 -------------------

@@ -335,7 +335,7 @@ async def register_map(dut):
             value &= ~CTRL_ENABLE  # a random PRODUCER with ENABLE 1 would fetch
         strb = rng.randrange(16)
         if NAME_AT.get(word, "").endswith("SIZE") and not strb:
-            # whether a SIZE write without strobes clears the indices is not specified
+            # SIZE writes without strobes have their own test, writes_without_strobes
             strb = 1 << rng.randrange(4)
         await env.axil.write_dword(word | rng.randrange(4), value, strb)
         model.write(word, value, strb)
@@ -1091,9 +1091,185 @@ async def ring_control(dut):
     env.finish()
 
 
+# WRITES WITHOUT STROBES
+
+WRITABLE = [name for name, spec in REGISTERS.items() if spec[1] != RO]
+
+
+def taken_value(name, values):
+    """A value that changes the register when it is written with every strobe."""
+    _, access, _, mask, limits = REGISTERS[name]
+    current = values[name]
+    prefix, _, rest = name.partition("_")
+    if access == CTRL:
+        return current ^ CTRL_ENABLE | CTRL_ABORT
+    if access == W1C:
+        return current or IRQ_ALL
+    if access == WC:
+        return 0
+    if rest == "PRODUCER":
+        return (current + 1) % (1 << values[f"{prefix}_SIZE"])
+    if limits:
+        return current % limits[1] + 1
+    return current ^ mask
+
+
+async def check_all(env, values, label):
+    for name in sorted(REGISTERS, key=OFFSET.get):
+        got = await env.read(OFFSET[name] | env.rng.randrange(4))
+        env.expect(got == values[name], f"{label}: {name} reads 0x{got:08x}, expected 0x{values[name]:08x}")
+    irq = int(bool(values["IRQ_STATUS"] & values["IRQ_ENABLE"]))
+    env.expect(int(env.dut.o_irq.value) == irq, f"{label}: o_irq {int(env.dut.o_irq.value)}, expected {irq}")
+
+
+async def write_without_strobes(env, values, label):
+    """Writes all ones, all zeros and a value it would take to every writable register with WSTRB 0, and reads the
+    whole map after each write. The SIZE registers go last, because a SIZE write that is taken also clears the
+    ring's indices."""
+    reads, writes = len(env.read_log), len(env.write_log)
+    order = sorted(WRITABLE, key=lambda name: (name.endswith("_SIZE"), OFFSET[name]))
+    for name in order:
+        for value in (0xFFFFFFFF, 0, taken_value(name, values)):
+            await env.axil.write_dword(OFFSET[name] | env.rng.randrange(4), value, strb=0)
+            await check_all(env, values, f"{label}, after 0x{value:x} was written to {name} with WSTRB 0")
+    env.expect(len(env.read_log) == reads and len(env.write_log) == writes,
+               f"{label}: {len(env.read_log) - reads} memory reads and {len(env.write_log) - writes} writes during "
+               f"the writes without strobes")
+
+
+@cocotb.test()
+async def writes_without_strobes(dut):
+    """A write with WSTRB 0 to every writable register changes no register, first with ENABLE and BUSY set and then
+    with both clear, so that the ring registers would take a write. A job waits for its bank on the high ring, a UCI
+    packet is held on a stalled m_axis_uci, the ring indices, counters and cycle registers are not 0, interrupts are
+    pending, and every register is read after each write."""
+    env = await start_host(dut, seed=307)
+    rng = np.random.default_rng(307)
+    board = []
+    values = {name: spec[2] for name, spec in REGISTERS.items()}
+
+    # CONFIGURATION AWAY FROM RESET VALUES
+    await env.setup_rings(high_size=3, low_size=4)
+    for ring, prefix in enumerate(RING_PREFIX):
+        values[f"{prefix}_BASE_LO"] = env.ring_base[ring] & 0xFFFFFFFF
+        values[f"{prefix}_BASE_HI"] = env.ring_base[ring] >> 32
+        values[f"{prefix}_SIZE"] = env.ring_size[ring]
+    settings = {"DEADLINE_TICKS": 9, "WAIT_TICKS": 1, "METRIC_THR": 0x2A0, "ERASE_THR": 3, "NORM_TARGET": 11,
+                "SHADOW_MARGIN": 21, "IRQ_ENABLE": IRQ["MALFORMED"] | IRQ["DONE_LOW"] | IRQ["WATCHDOG"]}
+    for name, value in settings.items():
+        await env.write_reg(name, value)
+        values[name] = value
+    config = J.Config(metric_thr=0x2A0, erase_thr=3, norm_target=11, shadow_margin=21)
+    banks = J.BankSet(deadline_ticks=9)
+
+    # A PACKET WITH DROPPED BEATS
+    slot = SlotBuilder(rng)
+    rntis = (0x1234, 0xBEEF)
+    scramble = ((41, 0x1234), (617, 0))
+    cands = [Candidate(0, 1, 20, 0), Candidate(4, 0, 12, 1)]
+    slot.dci(cands[0], random_payload(rng, cands[0].a), rntis[0], scramble[0], sigma=4.0)
+    packet = slot.packet(0x0305, beats=J.BANK_BEATS + 4)
+    await env.send(packet)
+    banks.packet(packet)
+    values["DROPPED_BEATS"] = banks.dropped
+    values["COUNT_OVERFLOW"] = banks.overflows
+    values["IRQ_STATUS"] |= IRQ["OVERFLOW"]
+
+    # FINISHED JOBS ON BOTH RINGS
+    await env.enable()
+    values["CTRL"] = CTRL_ENABLE
+    await post_empty(env, 0, malformed_high(0x7701, 0), "malformed", board)
+    await wait_rings(env, {0: 1})
+    job = PdcchJob(0x7702, rntis, cands, 2, 0x0305, scramble)
+    result_addr = env.result_slot(len(cands))
+    job.result_addr = address_field(env, result_addr)
+    cand_raw = job.pack_candidates()
+    job.cand_addr = env.place(cand_raw)
+    raw = job.pack(junk(env))
+    expected = J.decode_job(raw, cand_raw, packet.bank(), config)
+    await env.post(0, raw)
+    await wait_rings(env, {0: 2})
+    _, attempt_cycles = decoded_cycles(env.check(expected, result_addr, "decode"))
+    env.expect(attempt_cycles, "decode: no attempt was decoded")
+    values["ATTEMPT_CYCLES_LAST"] = attempt_cycles[-1] if attempt_cycles else 0
+    values["ATTEMPT_CYCLES_MAX"] = max(attempt_cycles, default=0)
+    await post_empty(env, 1, low_job(0x7703, 1), "unsupported UCI", board)
+    await wait_rings(env, {1: 1})
+    values["IRQ_STATUS"] |= IRQ["DONE_HIGH"] | IRQ["MALFORMED"] | IRQ["DONE_LOW"] | IRQ["UNSUPPORTED"]
+    values["COUNT_MALFORMED"] = values["COUNT_UNSUPPORTED"] = 1
+    await env.tick(2)
+    banks.tick()
+    banks.tick()
+    values["SLOT_TICK_COUNT"] = 2
+
+    # HELD TRAFFIC
+    env.uci.set_pause_generator(None)
+    env.uci.pause = True
+    uci = UciJob(0x7704, random_payload(rng, 20), e=100)
+    uci.payload_addr = address_field(env, env.place(uci.pack_payload()))
+    uci_result = result_area(env)
+    uci.result_addr = address_field(env, uci_result)
+    raw_uci = uci.pack(junk(env))
+    uci_expected, bits = J.uci_job(raw_uci, uci.pack_payload())
+    board.append((uci_result, uci_expected, "UCI held on the port"))
+    await env.post(1, raw_uci)
+    await env.wait_consumer(1, 2, poll=16)
+    await env.wait_status(STATUS_BIT["UCI_ACTIVE"])
+    values["JOB_CYCLES_LAST"] = J.unpack_result(env.read_result(uci_result))["cycles"]
+    await post_waiting(env, 0x7705, 0x0400, board, status=J.JOB_STALE_SLOT)
+    await env.wait_status(STATUS_BIT["WAITING"])
+    await ClockCycles(dut.clk, 100)
+    for ring, prefix in enumerate(RING_PREFIX):
+        values[f"{prefix}_PRODUCER"] = env.producer[ring]
+    values["HIGH_CONSUMER"], values["LOW_CONSUMER"] = 2, 2
+    values["STATUS"] = STATUS_BIT["BUSY"] | STATUS_BIT["WAITING"] | STATUS_BIT["UCI_ACTIVE"]
+    for b in (0, 1):
+        values[f"BANK{b}_STATUS"] = banks.status_word(b)
+    await check_all(env, values, "ENABLE and BUSY set, before the writes")
+    await write_without_strobes(env, values, "ENABLE and BUSY set")
+
+    # ENABLE AND BUSY CLEAR
+    # The waiting job ends STALE_SLOT at the tick, and jobs posted with ENABLE 0 stay in the rings.
+    await env.write_reg("CTRL", 0)
+    await env.tick()
+    banks.tick()
+    await env.wait_consumer(0, 3, poll=16)
+    await env.wait_status(STATUS_BIT["BUSY"], 0)
+    values["JOB_CYCLES_LAST"] = J.unpack_result(env.read_result(board[-1][0]))["cycles"]
+    await post_empty(env, 0, empty_pdcch(0x7706), "posted with ENABLE 0", [])
+    await post_empty(env, 1, low_job(0x7707, 3), "posted with ENABLE 0", [])
+    await ClockCycles(dut.clk, 100)
+    values["CTRL"] = 0
+    values["SLOT_TICK_COUNT"] = 3
+    values["IRQ_STATUS"] |= IRQ["DONE_HIGH"] | IRQ["STALE_SLOT"]
+    values["COUNT_STALE_SLOT"] = 1
+    values["HIGH_CONSUMER"] = 3
+    values["HIGH_PRODUCER"], values["LOW_PRODUCER"] = env.producer[0], env.producer[1]
+    values["STATUS"] = STATUS_BIT["UCI_ACTIVE"]
+    for b in (0, 1):
+        values[f"BANK{b}_STATUS"] = banks.status_word(b)
+    await check_all(env, values, "ENABLE and BUSY clear, before the writes")
+    await write_without_strobes(env, values, "ENABLE and BUSY clear")
+
+    # THE HELD PACKET
+    env.uci.pause = False
+    for _ in range(200):
+        if env.uci_frames:
+            break
+        await ClockCycles(dut.clk, 8)
+    words = J.uci_beats(bits)
+    want = b"".join(word.to_bytes(4, "little") for word, _ in words)
+    got = bytes(env.uci_frames[0].tdata) if env.uci_frames else b""
+    env.expect(len(env.uci_frames) == 1 and got == want,
+               f"{len(env.uci_frames)} UCI packets after the release, the first {got.hex()}, expected {want.hex()}")
+    check_board(env, board)
+    env.finish()
+
+
 # PYTEST
 
-HOST_TESTS = ["register_map", "axil_handshakes", "irq_causes", "counters_and_banks", "ring_wrap", "ring_control"]
+HOST_TESTS = ["register_map", "axil_handshakes", "irq_causes", "counters_and_banks", "ring_wrap", "ring_control",
+              "writes_without_strobes"]
 
 
 @pytest.mark.top

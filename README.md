@@ -265,9 +265,9 @@ read address of kal_llr_norm became a counter.
   the change would help kal_sort but not kal_jobq, and it was not made, because the finished layouts were signed off
   with the present SDC. kal_sort's first run was stopped in detailed routing again for lack of time.
 - A write to a ring's SIZE register with no strobe bit set clears PRODUCER and CONSUMER, although the specification
-  says a write changes only its strobed bytes, and the counters' write-to-clear needs a strobe. It was found by
-  test_top_host.py, which leaves the case out. The fix is one term in kal_regs, and it waits for the next layout
-  run of kal_regs, whose present layout is signed off.
+  says a write changes only its strobed bytes, and the counters' write-to-clear needs a strobe.
+  test_top_host.py::test_top_host[writes_without_strobes] fails on it. The fix is one term in kal_regs, and it waits
+  for the next layout run of kal_regs, whose present layout is signed off.
 - test_list.py runs the three seeds of each configuration one after another in one pytest node, so a failing seed
   ends the node before the seeds after it. Each seed keeps its own log, and the failure names the seed and its replay
   command.
