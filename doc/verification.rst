@@ -173,9 +173,12 @@ Only the hardest units have a testbench of their own. The harness tops
 Top-level tests
 ---------------
 
-``test_top.py`` drives ``kal_top`` through cocotbext-axi on every port, with
-a scoreboard that checks each result record against the job model once every
-job has retired.
+``test_top.py`` drives ``kal_top`` through cocotbext-axi on every port but
+``s_axil``, which the register manager of ``kal_top_env.py`` drives, with a
+scoreboard that checks each result record against the job model once every
+job has retired. Mismatches are collected and reported by ``finish()``. A test
+that ends in an exception before it still logs them, and the environment's own
+time-outs name the first one in their message.
 
 .. list-table::
    :header-rows: 1
@@ -405,15 +408,17 @@ Host-side tests
 
 ``test_top_host.py`` checks what the interface specification promises the
 host: the register map, the AXI4-Lite port, the interrupt, the counters and
-logs, the ring registers and the abort. It drives ``s_axil_*`` with its own
-manager, which decides once per cycle, so a test can offer a read and a write
-in the same cycle, present the address and data of a write in either order,
-and hold ``bready`` or ``rready`` low. Every access puts random values in
-address bits 1:0 and in ``awprot`` and ``arprot``, and every response must be
-OKAY. A held response must not change, and every read of IRQ_STATUS checks
-``o_irq`` in the cycle of its address handshake. Expected register values come
-from the register map, written out in the test, and results come from the job
-model.
+logs, the ring registers and the abort. It drives ``s_axil_*`` with the
+AXI4-Lite manager that every top-level test shares, which decides once per
+cycle, so a test can offer a read and a write in the same cycle, present the
+address and data of a write in either order, set any write strobes, and hold
+``bready`` or ``rready`` low. A paused manager holds ``bready`` and ``rready``
+low and drives nothing else, so a test can drive the port by hand meanwhile.
+Every access puts random values in address bits 1:0 and in ``awprot`` and
+``arprot``, and every response must be OKAY. A held response must not change,
+and every read of IRQ_STATUS checks ``o_irq`` in the cycle of its address
+handshake. Expected register values come from the register map, written out
+in the test, and results come from the job model.
 
 .. list-table::
    :header-rows: 1
@@ -468,14 +473,22 @@ model.
        held, and CTRL writes ignored during an abort held open by a result
        write, from ENABLE 1 and from ENABLE 0.
      - 306
+   * - writes_without_strobes
+     - A write with WSTRB 0 of all ones, all zeros and a value the register
+       would take, to every writable register, changes nothing. It runs once
+       with ENABLE and BUSY set and once with both clear, so that the ring
+       registers would take the write, while a job waits for its bank, a UCI
+       packet is held on the port, the ring indices, counters and cycle
+       registers are not 0 and interrupts are pending. The whole map is read
+       after each write, and the held packet and the results are checked.
+     - 307
 
 A wrap at SIZE s takes 2^s + 1 jobs per ring, so the regression wraps SIZE 1
 to 5, and ``KAL_HOST_WRAP_MAX=12`` wraps every size in about 250,000 cycles
 (run by hand up to 8). Counter saturation, WATCHDOG, the wraps of
 SLOT_TICK_COUNT and DROPPED_BEATS, WAIT_TICKS sampling, and the same-cycle
 rules of the Concurrency section other than the two swept here are left to
-``test_regs.py``. A SIZE write without strobes is left out, see the known
-issues.
+``test_regs.py``.
 
 Requirement targets
 -------------------
