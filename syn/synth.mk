@@ -4,7 +4,7 @@ PNR_DIR ?= build/pnr
 PNR_TARGET ?= finish
 FLOW_HOME ?= $(error FLOW_HOME must name the flow directory of OpenROAD-flow-scripts)
 
-.PHONY: synth pnr
+.PHONY: synth pnr hold-cause
 
 # Whole design at the slow corner, through the unit scripts with the SRAM macros as timed black boxes
 synth:
@@ -29,3 +29,8 @@ pnr:
 	done; \
 	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(or $(UNIT),$(PNR_UNITS)) || failed="$$failed report"; \
 	if [[ -n "$$failed" ]]; then echo "pnr failed:$$failed"; exit 1; fi
+
+# Hold endpoints of a unit before hold repair, split into those the clock skew makes and those the logic makes
+hold-cause:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/hold_cause.tcl
