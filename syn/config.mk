@@ -51,7 +51,8 @@ export POST_GLOBAL_ROUTE_TCL = $(KALMIA_HOME)/syn/antenna.tcl
 export CORNERS = slow fast
 # One hold repair margin for every unit, on top of the 0.1 ns hold uncertainty of the SDC
 export HOLD_SLACK_MARGIN = 0.1
-# The clock tree before hold repair is kept (4_1_pre_repair_hold_setup.odb), and its skew and latency are reported
+# The clock tree is kept before hold repair (4_1_pre_repair_hold_setup.odb for make hold-cause), and its latency and
+# skew are reported after it
 export CTS_SNAPSHOTS = 1
 export POST_CTS_TCL = $(KALMIA_HOME)/syn/cts_report.tcl
 export TNS_END_PERCENT = 100

@@ -5,12 +5,12 @@ set_clock_uncertainty -setup 0.3 [get_clocks clk]
 set_clock_uncertainty -hold 0.1 [get_clocks clk]
 
 # PORTS
-# Every port delay is measured against the clock as the unit's flops see it, at the clock pin of one of its flops,
-# which is the ideal clock before clock-tree synthesis and the propagated clock after it. One hold budget holds at
-# every unit boundary: with the 0.1 ns hold uncertainty, the minimum output delay of 0.1 ns guarantees that an
-# output changes no earlier than that clock edge, and the minimum input delay of 0 assumes exactly that, so a path
-# across a boundary pays its hold guard once, in the receiving unit.
-set ref_pin [lindex [get_pins -of_objects [all_registers -edge_triggered -cells] -filter "is_clock"] 0]
+# Port delays are taken against the clock pin of one of the unit's flops, so that after clock-tree synthesis they
+# see the clock as the flops do. An output changes no earlier than that edge (0.1 ns minimum output delay against
+# the 0.1 ns hold uncertainty) and an input is assumed to change no earlier than it, so a path between two units pays
+# its hold guard once, in the receiving unit. This assumes the top-level tree clocks both reference flops together.
+set flops [get_cells -filter "ref_name =~ sg13g2_*" [all_registers -edge_triggered -cells]]
+set ref_pin [lindex [get_pins -of_objects $flops -filter "is_clock"] 0]
 set inputs [all_inputs -no_clocks]
 set_input_delay -max 2.0 -clock clk -reference_pin $ref_pin $inputs
 set_input_delay -min 0.0 -clock clk -reference_pin $ref_pin $inputs

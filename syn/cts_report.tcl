@@ -1,4 +1,3 @@
-# Clock insertion delay and skew of the finished clock tree at each corner, before the layout goes on
 foreach corner $::env(CORNERS) {
   puts "clock tree at corner $corner"
   report_clock_latency -scenes [sta::find_scene $corner]

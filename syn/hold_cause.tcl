@@ -1,4 +1,3 @@
-# Hold endpoints before hold repair, split into those made by clock skew and those made by short logic
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 4_1_pre_repair_hold_setup.odb 4_1_pre_repair_hold_setup.sdc
 estimate_parasitics -placement
@@ -7,13 +6,18 @@ set scene [sta::find_scene fast]
 set margin $::env(HOLD_SLACK_MARGIN)
 
 # CLOCK INSERTION DELAY
-# Pin arrivals are taken over both corners, so their early values are those of the fast corner.
+# Pin arrivals are taken over both corners, so their early values are those of the fast corner. The tied BIST clock
+# pins of the SRAM macros have no arrival and are left out.
 foreach pin [get_pins -hierarchical -filter "is_clock" *] {
-  set clock_arrival([get_full_name [$pin instance]]) [get_property $pin arrival_min_rise]
+  set arrival [get_property $pin arrival_min_rise]
+  if {[string is double -strict $arrival] && $arrival < 1e3} {
+    set clock_arrival([get_full_name [$pin instance]]) $arrival
+  }
 }
+set flops [get_cells -filter "ref_name =~ sg13g2_*" [all_registers -edge_triggered -cells]]
 set latencies {}
-foreach pin [get_pins -of_objects [all_registers -edge_triggered -cells] -filter "is_clock"] {
-  lappend latencies $clock_arrival([get_full_name [$pin instance]])
+foreach flop $flops {
+  lappend latencies $clock_arrival([get_full_name $flop])
 }
 set latencies [lsort -real $latencies]
 set count [llength $latencies]
