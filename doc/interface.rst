@@ -354,7 +354,7 @@ Access types:
 - RO: read only, writes ignored.
 - RW: read and write.
 - W1C: a 1 written to a bit clears it.
-- WC: any write with at least one strobe bit set clears the whole register.
+- WC: any write clears the whole register.
 - W1P: a 1 written starts an action, the bit reads 0.
 
 A write of an out-of-range value to a ranged RW field leaves the field
@@ -559,7 +559,7 @@ Interrupt causes and error counters
 
 A cause sets its IRQ_STATUS bit in the cycle of its event and, where it has a
 counter, increments the counter in the same cycle. Counters saturate at 65,535
-and are cleared by any write with at least one ``wstrb`` bit set.
+and are cleared by any write.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -642,9 +642,8 @@ Rings
 
 - BASE_LO and BASE_HI give the 64-byte aligned ring base. Writes to BASE_LO,
   BASE_HI and SIZE are ignored while CTRL.ENABLE or STATUS.BUSY is 1.
-- A write to SIZE with at least one ``wstrb`` bit set that is accepted and in
-  range after the byte merge also clears PRODUCER and CONSUMER of that ring to
-  0, even if SIZE keeps its value.
+- A write to SIZE that is accepted and in range after the byte merge also
+  clears PRODUCER and CONSUMER of that ring to 0, even if SIZE keeps its value.
 - PRODUCER is always writable. A value of 2^SIZE or more is out of range and
   leaves it unchanged.
 - The block fetches descriptors from CONSUMER plus the jobs it holds up to
