@@ -8,8 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import (ClockCycles, Event, FallingEdge, NextTimeStep, ReadOnly, RisingEdge,
-                             current_gpi_trigger)
+from cocotb.triggers import ClockCycles, Event, FallingEdge, NextTimeStep, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from kal_axi_err_mem import KalAxiErrMem
@@ -141,11 +140,8 @@ class LiteManager:
             return
         self._paused = value
         self.stalled = {"b": None, "r": None}
-        if value and isinstance(current_gpi_trigger(), ReadOnly):
+        if value:
             cocotb.start_soon(self._stall())
-        elif value:
-            self._drive("bready", 0)
-            self._drive("rready", 0)
         else:
             # another driver may have used the port, so every input is driven again
             self.driven.clear()
@@ -153,8 +149,10 @@ class LiteManager:
         self.wake.set()
 
     async def _stall(self):
-        # no signal takes a write in the read-only phase, so the readies fall in the next time step, before any edge
-        await NextTimeStep()
+        # Lower the readies only after the rising edge, because _sample takes the handshakes of this window from the
+        # readies driven at its falling edge. A write made before the edge, even in the read-only phase or where a
+        # finished access resumes its caller, is applied together with the clock edge.
+        await RisingEdge(self.dut.clk)
         if self._paused:
             self._drive("bready", 0)
             self._drive("rready", 0)
@@ -256,7 +254,7 @@ class LiteManager:
             self._refresh = False
             await ReadOnly()
             if dut.rst_n.value:
-                self._sample(k, aw, w, ar)
+                self._sample(k, aw, w, ar, bready, rready)
             else:
                 self._reset()
             if self.completed:
@@ -278,7 +276,7 @@ class LiteManager:
             setattr(self, name, deque(a for a in getattr(self, name) if a not in dropped))
         self.completed += dropped
 
-    def _sample(self, k, aw, w, ar):
+    def _sample(self, k, aw, w, ar, bready, rready):
         dut = self.dut
         actual = {name: int(getattr(dut, f"s_axil_{name}").value)
                   for name in ("awvalid", "wvalid", "arvalid", "bready", "rready")}
@@ -302,12 +300,12 @@ class LiteManager:
             self.ar.popleft()
             self.offer["ar"] = None
             self.reads.append(ar)
-        if self._paused:
-            return
-        self._response("b", k, self.writes, int(dut.s_axil_bvalid.value), actual["bready"],
-                       lambda: (int(dut.s_axil_bresp.value), None))
-        self._response("r", k, self.reads, int(dut.s_axil_rvalid.value), actual["rready"],
-                       lambda: (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
+        if bready or not self._paused:
+            self._response("b", k, self.writes, int(dut.s_axil_bvalid.value), actual["bready"],
+                           lambda: (int(dut.s_axil_bresp.value), None))
+        if rready or not self._paused:
+            self._response("r", k, self.reads, int(dut.s_axil_rvalid.value), actual["rready"],
+                           lambda: (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
 
     def _response(self, channel, k, queue, valid, ready, payload):
         stalled = self.stalled[channel]
