@@ -82,8 +82,9 @@ class LiteManager:
 
     A window is one clock cycle, numbered by simulation time. A handshake in window k completes at the rising edge
     that ends it. A hold on a channel returns true for the windows in which it keeps a new address or data offer back,
-    or bready or rready low. A paused manager drives bready and rready low, offers nothing new, and once its offers
-    have been taken drives nothing at all, so another driver can use the port.
+    or bready or rready low. A paused manager drives bready and rready low and offers nothing new. Once its offers
+    have been taken and no request it made is left in the block, it drives nothing at all, so another driver can use
+    the port.
     """
 
     LIMIT = 100  # problems kept
@@ -203,12 +204,16 @@ class LiteManager:
     def _pending(self):
         return self.aw or self.w or self.ar or self.writes or self.reads
 
+    def _in_flight(self):
+        return self.reads or any(a.address_window is not None or a.data_window is not None for a in self.writes)
+
     def _asleep(self):
         if self._refresh:
             return False
         busy = any(self.offer.values()) or any(self.driven.get(f"{c}valid") for c in ("aw", "w", "ar"))
         if self._paused:
-            return not busy
+            # Stay awake while the block holds a request, so that a reset during the pause drops it.
+            return not (busy or self._in_flight())
         return not (busy or self._pending() or self._watch)
 
     def _start(self, channel, queue, k, due):
