@@ -201,7 +201,8 @@ async def writer_fairness_results(dut):
 async def writer_fairness_bound(dut):
     """A final UCI job gets the writer after at most one high-ring record while high-ring jobs keep ending."""
     env, scenario, fairness, _, _, _ = await fairness_run(dut, 301, stalled=False)
-    assert not scenario + fairness, "\n".join(scenario + fairness)
+    env.mismatches += scenario + fairness
+    env.finish()
 
 
 @cocotb.test()

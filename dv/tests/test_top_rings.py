@@ -237,8 +237,8 @@ async def rings_mixed(dut):
 async def rings_priority(dut):
     """The same run: PBCH and PDCCH above UCI at every job boundary."""
     env, _, _, priority, _ = await mixed_run(dut)
-    scenario = [m for m in env.mismatches if m.startswith("scenario")]
-    assert not scenario + priority, "\n".join(scenario + priority)
+    env.mismatches += priority
+    env.finish()
 
 
 # UCI CODED BITS
