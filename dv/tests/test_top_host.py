@@ -1191,8 +1191,6 @@ async def writes_without_strobes(dut):
     await wait_rings(env, {0: 2})
     _, attempt_cycles = decoded_cycles(env.check(expected, result_addr, "decode"))
     env.expect(attempt_cycles, "decode: no attempt was decoded")
-    values["ATTEMPT_CYCLES_LAST"] = attempt_cycles[-1] if attempt_cycles else 0
-    values["ATTEMPT_CYCLES_MAX"] = max(attempt_cycles, default=0)
     await post_empty(env, 1, low_job(0x7703, 1), "unsupported UCI", board)
     await wait_rings(env, {1: 1})
     values["IRQ_STATUS"] |= IRQ["DONE_HIGH"] | IRQ["MALFORMED"] | IRQ["DONE_LOW"] | IRQ["UNSUPPORTED"]
@@ -1215,7 +1213,6 @@ async def writes_without_strobes(dut):
     await env.post(1, raw_uci)
     await env.wait_consumer(1, 2, poll=16)
     await env.wait_status(STATUS_BIT["UCI_ACTIVE"])
-    values["JOB_CYCLES_LAST"] = J.unpack_result(env.read_result(uci_result))["cycles"]
     await post_waiting(env, 0x7705, 0x0400, board, status=J.JOB_STALE_SLOT)
     await env.wait_status(STATUS_BIT["WAITING"])
     await ClockCycles(dut.clk, 100)
@@ -1225,6 +1222,15 @@ async def writes_without_strobes(dut):
     values["STATUS"] = STATUS_BIT["BUSY"] | STATUS_BIT["WAITING"] | STATUS_BIT["UCI_ACTIVE"]
     for b in (0, 1):
         values[f"BANK{b}_STATUS"] = banks.status_word(b)
+
+    # CYCLE REGISTERS
+    # Their values come from the engine's timing, so each is read once and must then hold through the writes.
+    for name in ("ATTEMPT_CYCLES_LAST", "ATTEMPT_CYCLES_MAX", "JOB_CYCLES_LAST"):
+        values[name] = await env.read_reg(name)
+    uci_cycles = J.unpack_result(env.read_result(uci_result))["cycles"]
+    for name, want in (("ATTEMPT_CYCLES_LAST", attempt_cycles[-1] if attempt_cycles else 0),
+                       ("ATTEMPT_CYCLES_MAX", max(attempt_cycles, default=0)), ("JOB_CYCLES_LAST", uci_cycles)):
+        env.expect(values[name] == want, f"{name} reads {values[name]}, but the result records give {want}")
     await check_all(env, values, "ENABLE and BUSY set, before the writes")
     await write_without_strobes(env, values, "ENABLE and BUSY set")
 
@@ -1235,7 +1241,6 @@ async def writes_without_strobes(dut):
     banks.tick()
     await env.wait_consumer(0, 3, poll=16)
     await env.wait_status(STATUS_BIT["BUSY"], 0)
-    values["JOB_CYCLES_LAST"] = J.unpack_result(env.read_result(board[-1][0]))["cycles"]
     await post_empty(env, 0, empty_pdcch(0x7706), "posted with ENABLE 0", [])
     await post_empty(env, 1, low_job(0x7707, 3), "posted with ENABLE 0", [])
     await ClockCycles(dut.clk, 100)
@@ -1248,6 +1253,10 @@ async def writes_without_strobes(dut):
     values["STATUS"] = STATUS_BIT["UCI_ACTIVE"]
     for b in (0, 1):
         values[f"BANK{b}_STATUS"] = banks.status_word(b)
+    values["JOB_CYCLES_LAST"] = await env.read_reg("JOB_CYCLES_LAST")
+    stale_cycles = J.unpack_result(env.read_result(board[-1][0]))["cycles"]
+    env.expect(values["JOB_CYCLES_LAST"] == stale_cycles,
+               f"JOB_CYCLES_LAST reads {values['JOB_CYCLES_LAST']}, but the STALE_SLOT record gives {stale_cycles}")
     await check_all(env, values, "ENABLE and BUSY clear, before the writes")
     await write_without_strobes(env, values, "ENABLE and BUSY clear")
 
