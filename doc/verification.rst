@@ -75,7 +75,9 @@ Only the hardest units have a testbench of their own. The harness tops
    * - test_regs.py
      - kal_regs
      - Access types, random writes with strobes against a register model,
-       writes without strobes to every register in mid-traffic and
+       writes without strobes to every register after the registers have
+       been moved off their reset values, with the side inputs idle except
+       for a consumer step in the cycle of one SIZE write,
        single-byte strobes on W1C, WC, SIZE, PRODUCER and CTRL, interrupt
        causes and W1C, saturating counters, same-cycle updates, slot timers,
        abort handshake, reset alone, in mid-traffic and an access in the
@@ -475,12 +477,16 @@ in the test, and results come from the job model.
      - 306
    * - writes_without_strobes
      - A write with WSTRB 0 of all ones, all zeros and a value the register
-       would take, to every writable register, changes nothing. It runs once
-       with ENABLE and BUSY set and once with both clear, so that the ring
-       registers would take the write, while a job waits for its bank, a UCI
-       packet is held on the port, the ring indices, counters and cycle
+       would take, to every writable register, changes nothing. It runs
+       first with ENABLE and BUSY set while a job waits for its bank and a
+       UCI packet is held on the port. It runs again with both clear, so
+       that the ring registers would take the write, after the waiting job
+       has ended STALE_SLOT, with the packet still held and STATUS at
+       UCI_ACTIVE only. In both runs the ring indices, counters and cycle
        registers are not 0 and interrupts are pending. The whole map is read
-       after each write, and the held packet and the results are checked.
+       after each write, the cycle registers are compared with their values
+       read before the writes, and the held packet and the results are
+       checked.
      - 307
 
 A wrap at SIZE s takes 2^s + 1 jobs per ring, so the regression wraps SIZE 1
