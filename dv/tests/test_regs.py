@@ -737,15 +737,15 @@ async def regs_writes_without_strobes(dut):
     expected["IRQ_STATUS"] = 0x0FF
     await check_all("IRQ_STATUS W1C of byte 1")
 
-    # WC: one strobe bit, on any byte, clears the whole register whatever the data
+    # One strobe bit on any byte clears a WC register, whatever the data.
     for name, data, strb in [("ERR_COUNT_UNSUPPORTED", 0, 0b1000), ("ERR_COUNT_FETCH_ERROR", 0xFF, 0b0001),
                              ("DROPPED_BEATS", 0xFFFFFFFF, 0b0010), ("ATTEMPT_CYCLES_MAX", 0x12345678, 0b0100)]:
         await put(name, data, strb)
         expected[name] = 0
         await check_all(f"{name} cleared with strobes {strb:#06b}")
 
-    # SIZE: a strobed write that is in range after the byte merge clears both indices of its ring, even when it
-    # leaves SIZE as it was, and an out-of-range one changes nothing
+    # A strobed SIZE write that is in range after the byte merge clears both indices of its ring, even when it
+    # leaves SIZE as it was. An out-of-range one changes nothing.
     await put("HIGH_SIZE", 0xFFFFFFFF, strb=0b0010)
     expected.update(HIGH_PRODUCER=0, HIGH_CONSUMER=0)
     await check_all("HIGH_SIZE strobed on byte 1 only")
@@ -767,7 +767,7 @@ async def regs_writes_without_strobes(dut):
     expected["HIGH_PRODUCER"] = 0x355
     await check_all("HIGH_PRODUCER strobed on byte 1 only")
 
-    # CTRL with ENABLE set: neither no strobes nor strobes beside byte 0 clear ENABLE or start an abort
+    # With ENABLE set, a CTRL write that leaves byte 0 unstrobed keeps ENABLE and starts no abort.
     await put("CTRL", 0b01)
     expected["CTRL"] = 1
     await check_all("enabled")
