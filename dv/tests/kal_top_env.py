@@ -8,8 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import (ClockCycles, Event, FallingEdge, NextTimeStep, ReadOnly, RisingEdge,
-                             current_gpi_trigger)
+from cocotb.triggers import ClockCycles, Event, FallingEdge, NextTimeStep, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from kal_axi_err_mem import KalAxiErrMem
@@ -83,8 +82,9 @@ class LiteManager:
 
     A window is one clock cycle, numbered by simulation time. A handshake in window k completes at the rising edge
     that ends it. A hold on a channel returns true for the windows in which it keeps a new address or data offer back,
-    or bready or rready low. A paused manager drives bready and rready low, offers nothing new, and once its offers
-    have been taken drives nothing at all, so another driver can use the port.
+    or bready or rready low. A paused manager drives bready and rready low and offers nothing new. Once its offers
+    have been taken and no request it made is left in the block, it drives nothing at all, so another driver can use
+    the port.
     """
 
     LIMIT = 100  # problems kept
@@ -141,11 +141,8 @@ class LiteManager:
             return
         self._paused = value
         self.stalled = {"b": None, "r": None}
-        if value and isinstance(current_gpi_trigger(), ReadOnly):
+        if value:
             cocotb.start_soon(self._stall())
-        elif value:
-            self._drive("bready", 0)
-            self._drive("rready", 0)
         else:
             # another driver may have used the port, so every input is driven again
             self.driven.clear()
@@ -153,8 +150,10 @@ class LiteManager:
         self.wake.set()
 
     async def _stall(self):
-        # no signal takes a write in the read-only phase, so the readies fall in the next time step, before any edge
-        await NextTimeStep()
+        # Lower the readies only after the rising edge, because _sample takes the handshakes of this window from the
+        # readies driven at its falling edge. A write made before the edge, even in the read-only phase or where a
+        # finished access resumes its caller, is applied together with the clock edge.
+        await RisingEdge(self.dut.clk)
         if self._paused:
             self._drive("bready", 0)
             self._drive("rready", 0)
@@ -205,12 +204,16 @@ class LiteManager:
     def _pending(self):
         return self.aw or self.w or self.ar or self.writes or self.reads
 
+    def _in_flight(self):
+        return self.reads or any(a.address_window is not None or a.data_window is not None for a in self.writes)
+
     def _asleep(self):
         if self._refresh:
             return False
         busy = any(self.offer.values()) or any(self.driven.get(f"{c}valid") for c in ("aw", "w", "ar"))
         if self._paused:
-            return not busy
+            # Stay awake while the block holds a request, so that a reset during the pause drops it.
+            return not (busy or self._in_flight())
         return not (busy or self._pending() or self._watch)
 
     def _start(self, channel, queue, k, due):
@@ -256,7 +259,7 @@ class LiteManager:
             self._refresh = False
             await ReadOnly()
             if dut.rst_n.value:
-                self._sample(k, aw, w, ar)
+                self._sample(k, aw, w, ar, bready, rready)
             else:
                 self._reset()
             if self.completed:
@@ -278,7 +281,7 @@ class LiteManager:
             setattr(self, name, deque(a for a in getattr(self, name) if a not in dropped))
         self.completed += dropped
 
-    def _sample(self, k, aw, w, ar):
+    def _sample(self, k, aw, w, ar, bready, rready):
         dut = self.dut
         actual = {name: int(getattr(dut, f"s_axil_{name}").value)
                   for name in ("awvalid", "wvalid", "arvalid", "bready", "rready")}
@@ -302,12 +305,12 @@ class LiteManager:
             self.ar.popleft()
             self.offer["ar"] = None
             self.reads.append(ar)
-        if self._paused:
-            return
-        self._response("b", k, self.writes, int(dut.s_axil_bvalid.value), actual["bready"],
-                       lambda: (int(dut.s_axil_bresp.value), None))
-        self._response("r", k, self.reads, int(dut.s_axil_rvalid.value), actual["rready"],
-                       lambda: (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
+        if bready or not self._paused:
+            self._response("b", k, self.writes, int(dut.s_axil_bvalid.value), actual["bready"],
+                           lambda: (int(dut.s_axil_bresp.value), None))
+        if rready or not self._paused:
+            self._response("r", k, self.reads, int(dut.s_axil_rvalid.value), actual["rready"],
+                           lambda: (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
 
     def _response(self, channel, k, queue, valid, ready, payload):
         stalled = self.stalled[channel]
