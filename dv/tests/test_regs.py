@@ -646,7 +646,8 @@ STROBELESS_WRITES = [
 
 @cocotb.test()
 async def regs_writes_without_strobes(dut):
-    """A write without strobes changes nothing in mid-traffic, and single-byte strobes change only what they name."""
+    """A write without strobes changes nothing with every register off its reset value, and single-byte strobes change
+    only what they name."""
     await start(dut)
     master = RawMaster(dut)
     expected = reset_values()

@@ -1140,9 +1140,10 @@ async def write_without_strobes(env, values, label):
 @cocotb.test()
 async def writes_without_strobes(dut):
     """A write with WSTRB 0 to every writable register changes no register, first with ENABLE and BUSY set and then
-    with both clear, so that the ring registers would take a write. A job waits for its bank on the high ring, a UCI
-    packet is held on a stalled m_axis_uci, the ring indices, counters and cycle registers are not 0, interrupts are
-    pending, and every register is read after each write."""
+    with both clear, so that the ring registers would take a write. In the first pass a job waits for its bank on the
+    high ring, and in the second that job has ended STALE_SLOT. In both a UCI packet is held on a stalled m_axis_uci,
+    the ring indices, counters and cycle registers are not 0, interrupts are pending, and every register is read
+    after each write."""
     env = await start_host(dut, seed=307)
     rng = np.random.default_rng(307)
     board = []
