@@ -6,7 +6,8 @@ GLS_JOBS ?= 4
 
 # Units whose outputs reach a control output of the block or a handshake of another unit, each checked leaving
 # reset from X on Icarus
-GLS_RESET_UNITS ?= kal_regs kal_jobq kal_enc kal_llr_in kal_srch kal_cons kal_rrec kal_sort kal_list kal_dec kal_leaf
+GLS_RESET_UNITS ?= kal_regs kal_jobq kal_enc kal_llr_in kal_srch kal_cons kal_rrec kal_sort kal_list kal_dec kal_leaf \
+  kal_tree
 # Unit netlists run in kal_top, one build per group, with commas between the units of a group. The larger units
 # are built one at a time, because of them only kal_sort alone has been measured (1.6 GB).
 GLS_TOP_GROUPS ?= kal_regs,kal_jobq,kal_llr_in,kal_dec kal_leaf,kal_enc kal_sort kal_list kal_rrec kal_cons kal_srch \

@@ -123,6 +123,13 @@ UNITS = {
         "controls": [],
         "neighbour_outputs": ["o_valid"],
     },
+    "kal_tree": {
+        "low_in_reset": [],
+        "idle": {},
+        "x_after_reset": ["i_op", "i_ptr", "i_beta", "i_chan_lo", "i_chan_hi"],
+        "controls": [],
+        "neighbour_outputs": ["o_leaf_valid"],
+    },
 }
 
 UNIT = os.environ.get("KAL_GLS_UNIT", "kal_regs")
