@@ -923,19 +923,19 @@ models or a netlist is missing.
   SRAM macros are simulated with our own models.
 - ``make gls-reset`` runs ``dv/gls/test_gls_reset.py`` on Icarus with the PDK
   cell models and no specify blocks, on kal_regs, kal_jobq, kal_enc,
-  kal_llr_in, kal_dec, kal_leaf, kal_sort, kal_srch, kal_cons, kal_rrec and
-  kal_list (``UNIT=<unit>`` runs one). In reset every input is X except the
-  AXI valids, which are held low. With the release, ready inputs and inputs
-  from neighbouring units take idle values, and external data stays X while
-  its valid is low. Block control outputs must be low from the first edge in
-  reset and known on every cycle after it, and outputs to neighbouring units
-  must be known after reset. For a unit inside the block the checked outputs
-  are its handshakes with other units (valids, starts, dones and idles), and
-  flags and results that are read only with a valid or done are not checked.
-  On kal_regs a read in the first cycle after reset
-  and a read of every register word must return known data. The macro models'
-  assertions are rewritten as clocked immediate assertions for Icarus, and a
-  failed one fails the run.
+  kal_llr_in, kal_dec, kal_leaf, kal_sort, kal_srch, kal_cons, kal_rrec,
+  kal_list and kal_tree (``UNIT=<unit>`` runs one). In reset every input is X
+  except the AXI valids, which are held low. With the release, ready inputs
+  and inputs from neighbouring units take idle values, and external data stays
+  X while its valid is low. Block control outputs must be low from the first
+  edge in reset and known on every cycle after it, and outputs to neighbouring
+  units must be known after reset. For a unit inside the block the checked
+  outputs are its handshakes with other units (valids, starts, dones and
+  idles), and flags and results that are read only with a valid or done are
+  not checked. On kal_regs a read in the first cycle after reset and a read of
+  every register word must return known data. The macro models' assertions are
+  rewritten as clocked immediate assertions for Icarus, and a failed one fails
+  the run.
 - ``make gls-top`` runs the PDCCH job of ``dv/gls/test_gls_top.py`` on kal_top
   from RTL with each group of ``GLS_TOP_GROUPS`` replaced by flat unit
   netlists (``GROUP=kal_regs,kal_jobq`` runs one). The job runs at list size 8
@@ -953,6 +953,102 @@ The reset check was shown to fail when reset is released before the first
 clock edge and when the neighbour inputs are left X after reset. It takes the
 idle values of the neighbour inputs on trust, and the address assertions of
 the macro models are gated by their enable, so an X enable passes them.
+
+On kal_tree the only checked output is ``o_leaf_valid``. On the full-size
+netlist the check fails when ``i_op_valid`` is left X after reset. On the
+netlist at L=4 and LOG_N_MAX=6 it still passes when reset is never asserted,
+because the valid register loads ``i_op_valid`` on every edge outside reset
+and the idle op valid clears it one cycle after the release.
+
+Results
+~~~~~~~
+
+Every netlist was made by ``make synth-unit`` at the unit's default
+parameters. The runs of kal_srch, kal_cons, kal_rrec, kal_list and kal_tree
+shared the machine with two layout runs, and their wall times do not include
+synthesis. Peak memory is the largest resident set of one process, as GNU
+time reports it, so two compile jobs together can take more.
+
+.. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Wall time
+     - Peak memory
+   * - kal_srch
+     - 84,250
+     - pass
+     - 6 min 45 s
+     - 1.0 GB
+   * - kal_cons
+     - 89,267
+     - pass
+     - 4 min 1 s
+     - 1.0 GB
+   * - kal_rrec
+     - 61,059
+     - pass
+     - 6 min 46 s
+     - 0.8 GB
+   * - kal_list
+     - 79,487
+     - pass
+     - 58 s
+     - 1.0 GB
+   * - kal_tree
+     - 280,950
+     - pass
+     - 2 min 55 s
+     - 3.2 GB
+
+Each unit was checked for 8 cycles in reset and 65 cycles after it. The
+netlists of kal_regs, kal_jobq, kal_enc, kal_llr_in, kal_sort, kal_leaf and
+kal_dec passed the same check in earlier runs.
+
+In every ``make gls-top`` group below the PDCCH job ended its four attempts
+HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact after 3,314
+cycles. The build takes almost all of the time, and the simulation itself
+takes about 2 s. The first three groups were measured in earlier runs, and
+the others were built with two compile jobs (``GLS_JOBS=2``).
+
+.. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
+   :header-rows: 1
+
+   * - Group
+     - Result
+     - Wall time
+     - Peak memory
+   * - kal_regs, kal_jobq, kal_llr_in, kal_dec
+     - pass
+     - 10 min 29 s
+     - 5.9 GB
+   * - kal_leaf, kal_enc
+     - pass
+     - 8 min 38 s
+     - not measured
+   * - kal_sort
+     - pass
+     - 51 min, beside three layouts
+     - 1.6 GB
+   * - kal_list, kal_rrec
+     - pass
+     - 18 min 1 s
+     - 9.3 GB
+   * - kal_cons, kal_srch
+     - pass
+     - 20 min 9 s
+     - 2.7 GB
+   * - kal_tree
+     - pass
+     - 32 min 26 s
+     - 5.2 GB
+
+The peak of the kal_list and kal_rrec build came from the compiler of the
+largest file that Verilator generates for the netlists (5 MB). We start a
+build only when at least 9 GB are free, because the second compile job adds
+to it.
 
 Not run in CI
 -------------
