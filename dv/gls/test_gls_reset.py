@@ -127,8 +127,8 @@ UNITS = {
         "low_in_reset": [],
         "idle": {},
         "x_after_reset": ["i_op", "i_ptr", "i_beta", "i_chan_lo", "i_chan_hi"],
-        "controls": [],
-        "neighbour_outputs": ["o_leaf_valid"],
+        "controls": ["o_leaf_valid"],
+        "neighbour_outputs": [],
     },
 }
 
