@@ -982,11 +982,13 @@ clock edge and when the neighbour inputs are left X after reset. It takes the
 idle values of the neighbour inputs on trust, and the address assertions of
 the macro models are gated by their enable, so an X enable passes them.
 
-On kal_tree the only checked output is ``o_leaf_valid``. On the full-size
-netlist the check fails when ``i_op_valid`` is left X after reset. On the
-netlist at L=4 and LOG_N_MAX=6 it still passes when reset is never asserted,
-because the valid register loads ``i_op_valid`` on every edge outside reset
-and the idle op valid clears it one cycle after the release.
+On kal_tree the only checked output is ``o_leaf_valid``, which must be low
+from the first edge in reset and known after it. On the full-size netlist the
+check fails when ``i_op_valid`` is left X after reset. Before the check in
+reset was added, it passed on the netlist at L=4 and LOG_N_MAX=6 with reset
+never asserted, because the valid register loads ``i_op_valid`` on every edge
+outside reset and the idle op valid clears it one cycle after the release.
+That case has not been run again with the check in reset.
 
 Results
 ~~~~~~~
@@ -1032,8 +1034,10 @@ time reports it, so two compile jobs together can take more.
      - 3.2 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-netlists of kal_regs, kal_jobq, kal_enc, kal_llr_in, kal_sort, kal_leaf and
-kal_dec passed the same check in earlier runs.
+netlists of kal_jobq, kal_enc, kal_llr_in, kal_sort, kal_leaf and kal_dec
+passed the same check in earlier runs. kal_tree passed again with its leaf
+valid also checked in reset (22 min beside the CI run). After the strobe fix
+the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below the PDCCH job ended its four attempts
 HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact after 3,314
@@ -1052,6 +1056,10 @@ the others were built with two compile jobs (``GLS_JOBS=2``).
      - pass
      - 10 min 29 s
      - 5.9 GB
+   * - kal_regs, after its strobe fix
+     - pass
+     - 3 min 8 s
+     - 0.7 GB
    * - kal_leaf, kal_enc
      - pass
      - 8 min 38 s

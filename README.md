@@ -46,8 +46,9 @@ multiply driven net), `formal` and `mutants`, and it fails when any of them fail
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
 On a fresh clone, with the virtual environment and the ccache folder created from scratch, the last `.ci/run` passed
-in 35 min 21 s on an 8-core machine of 24 GiB that was also running two layouts (201 pytest nodes in 17 min 9 s,
-mutants done after 34 min 41 s). Without other load an earlier version with 180 nodes took 14 min 50 s.
+in 22 min 39 s on an 8-core machine of 24 GiB that was also running one layout and a gate-level run (206 pytest nodes
+in 21 min 40 s, `make ci` done after 22 min 3 s). Without other load an earlier version with 180 nodes took 14 min
+50 s.
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
@@ -103,7 +104,7 @@ cycles and never by its watchdog (bound 142), and that an abort ends it within t
 
 Unit synthesis at the slow corner (1.08 V, 125 C) at 96 MHz, before placement and without wire load, after
 pre-placement buffering (`make synth-unit TOP=<unit>`). These runs used the former unit constraints with 1.0 ns port
-delays. The layout-size table in the Layout section uses the layout's 2.0 ns.
+delays. The tables below and in the Layout section use the layout's 2.0 ns.
 
 | Unit | Cells | Worst setup slack |
 |---|---|---|
@@ -121,17 +122,54 @@ delays. The layout-size table in the Layout section uses the layout's 2.0 ns.
 | kal_core | 444,256 | +3.95 ns |
 | kal_top (`make synth`) | 762,570 | +0.76 ns |
 
+Five units timed again at full size with the present `syn/constraint.sdc` (`make synth-unit TOP=<unit>`):
+
+| Unit | Cells | Worst setup slack | Worst hold slack |
+|---|---|---|---|
+| kal_rrec | 61,059 | +5.29 ns | +0.08 ns |
+| kal_cons | 89,267 | +2.49 ns | +0.12 ns |
+| kal_tree | 280,950 | +2.16 ns | +0.07 ns |
+| kal_list | 79,487 | +2.30 ns | +0.05 ns |
+| kal_srch | 84,250 | +1.68 ns | +0.01 ns |
+
 ## Layout
 
 `make pnr` lays out every module of kal_top in exactly one run of the stock OpenROAD flow, from `syn/config.mk` and
 `syn/constraint.sdc` at 96 MHz with the slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the
 standard cells, -55 C for the SRAM macros), and `syn/pnr_report.py` prints one line per unit: cells, area, router DRC
-count, unrouted nets, and the worst setup and hold slack at each corner from the parasitics extracted from the routed
-design. kal_top itself holds no logic besides its units. Placement density is 0.55 and global routing keeps a fifth of
-every routing layer free. kal_dec has 5,778 ports and little logic, so its die is sized for its pins (14% utilization,
-pins one track apart) and its hold is repaired to a 0.05 ns margin instead of 0.2 ns, because the 0.2 ns margin
-reached the flow's limit of hold buffers. A unit over 40,000 cells at full size is laid out at a reduced size set by
-its top parameters, which keeps the same circuit with fewer paths, entries or code positions:
+count, unrouted nets, antenna violations, and the worst setup and hold slack at each corner from the parasitics
+extracted from the routed design. A unit passes with every net routed, no router DRC violation and no negative slack
+at either corner. Antenna violations are reported beside these and do not fail a unit. kal_top itself holds no logic
+besides its units. Placement density is 0.55, global routing keeps a fifth of every routing layer free, and after
+global routing the antennas are repaired again with a 30% ratio margin (`syn/antenna.tcl`). kal_dec has 5,778 ports
+and little logic, so its die is sized for its pins (14% utilization, pins one track apart), and its clock pin sits
+alone in the middle of the left edge with no other pin within 10 um (`syn/clk_pin.tcl`).
+
+The SDC measures every port delay against the clock pin of one of the unit's flops, so after clock-tree synthesis the
+ports see the clock as the flops do. Every unit boundary has one hold budget. An output changes no earlier than the
+clock edge (0.1 ns minimum output delay against the 0.1 ns hold uncertainty), and an input is assumed to change no
+earlier than that edge (0 ns minimum input delay), so a path between two units pays its hold guard once, in the
+receiving unit. The maximum port delays are 2.0 ns and the setup uncertainty 0.3 ns. Every unit repairs hold to a
+0.1 ns margin (HOLD_SLACK_MARGIN).
+
+`syn/cts_report.tcl` prints the clock insertion delay and skew of each unit after clock-tree synthesis, and
+`make hold-cause UNIT=<unit>` splits the hold endpoints below the margin on the tree before hold repair into those
+that the clock skew makes (they would meet the margin if launch and capture clocks arrived together) and those that
+short logic makes. At the fast corner:
+
+| Unit | Insertion delay min / median / max | Endpoints below 0.1 ns | Made by the tree | Made by the logic | Hold buffers |
+|---|---|---|---|---|---|
+| kal_dec | 0.29 / 0.37 / 0.40 ns | 436 | 54 | 382 (372 from input ports) | 442 |
+| kal_jobq | 0.71 / 0.86 / 0.97 ns | 534 | 131 | 403 | 556 |
+
+The logic makes most endpoints, so the clock-tree settings stay at the flow's defaults. On kal_jobq's tree the same
+count at the former 0.2 ns margin gives 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that
+feeds its own D input. That margin, and not the tree, gave the 7,887 delay cells of its earlier run. A trial on
+kal_jobq's placement with a clock buffer every 300 um (CTS_BUF_DISTANCE) cut the skew from 0.26 to 0.09 ns and the
+hold buffers from 556 to 438, and it was not taken further because the runs had started with the default tree.
+
+A unit over 40,000 cells at full size is laid out at a reduced size set by its top parameters, which keeps the same
+circuit with fewer paths, entries or code positions:
 
 | Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
 |---|---|---|---|
@@ -146,7 +184,8 @@ its top parameters, which keeps the same circuit with fewer paths, entries or co
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
 Timing at the layout sizes, with the port delays and uncertainty of the layout SDC, at the slow corner before placement
-and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`):
+and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). These runs came before the port delays
+were referenced to a flop clock pin, which changes no setup figure before clock-tree synthesis:
 
 | Unit | Size | Cells | Flops | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
@@ -158,67 +197,46 @@ and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`):
 
 Before the metric threshold of kal_srch was registered, its job-port path into the gate multiply had +0.83 ns.
 
-Finished layouts (`make pnr UNIT=<unit>`):
+Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UNIT=<unit>`):
 
-| Unit | Size | Cells | Area (um2) | Slow setup / hold | Fast setup / hold | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|---|
-| kal_regs | full | 6,755 | 95,868 | +3.09 / +0.40 ns | +5.35 / +0.11 ns | 0 | 0 | pass |
-| kal_leaf | full | 28,709 | 355,925 | +0.08 / +0.70 ns | +4.91 / +0.10 ns | 0 | 0 | pass |
+| Unit | Size | Cells | Area (um2) | Slow setup / hold | Fast setup / hold | DRC | Unrouted | Antenna | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| kal_dec | full | 6,831 | 90,774 | +2.425 / +0.122 ns | +5.289 / +0.055 ns | 0 | 0 | 0 | pass |
+| kal_jobq | full | 39,905 | 699,990 | +1.068 / +0.287 ns | +5.216 / +0.079 ns | 0 | 0 | 0 | pass |
+| kal_regs | full | 5,964 | 83,274 | +3.359 / +0.347 ns | +5.559 / +0.078 ns | 0 | 0 | 0 | pass |
 
-The detailed router needed 6 iterations for kal_regs and 8 for kal_leaf, starting from 4,886 and 19,408 violations.
-After antenna repair one antenna violation is left in kal_regs and none in kal_leaf. Most of the 993 and 884 hold
-buffers sit on paths from input ports, whose minimum input delay of 0.3 ns is measured against the ideal clock while
-the capturing flops see the propagated clock.
+kal_dec's detailed routing reached 0 violations in 14 iterations from 5,271, and two antenna repair rounds removed
+the 7 antenna violations it left. kal_jobq's reached 0 from 20,164, and one round removed its 10. The two ran side by
+side with 4 cores each, kal_dec in 2 h 14 min and kal_jobq in 2 h 20 min from synthesis to the final report.
+kal_regs, with the strobe fix, followed in kal_dec's place and took 32 min, with 183 hold buffers where its former
+run needed 993, and 6 detailed-routing iterations from 4,473 violations.
 
-Units not laid out to the end. The figures are worst over both corners after global routing with estimated
-parasitics, and include the flow's hold repair:
-
-| Unit | Size | Cells after clock tree | Setup slack | Hold slack | State |
-|---|---|---|---|---|---|
-| kal_jobq | full | 48,084 | -0.13 ns | +0.20 ns | first run, stopped in detailed routing. The second run, after the RTL fix of that path, stopped in clock-tree synthesis (below) |
-| kal_sort | L=4 | 35,101 | -0.02 ns | +0.20 ns | first run, stopped twice in detailed routing for lack of time |
-| kal_llr_in | full | 41,787 | +0.02 ns | +0.20 ns | second run, restarted from global routing. Detailed routing reached 0 violations in iteration 4 again. The first antenna repair round ended with 0 routing violations and 5 of 22 antenna violations left, and the second round was running when the stop came |
-| kal_dec | full | 6,592 | +2.70 ns | +0.05 ns | first run, restarted from global routing. Detailed routing stopped after 57 iterations with 2 Metal2 spacing violations at the die edge, between the `clk` pin and two `i_tables` pins placed one track apart. Antenna repair (13 antenna violations) was running when the stop came |
-| kal_enc | LOG_N_MAX=9 | 38,207 | +0.03 ns | +0.20 ns | first run, stopped in detailed routing for lack of time. It ran on the RTL before the two CRCs of kal_enc_crc shared one set of functions, which a Yosys equivalence run proves equal |
-| kal_rrec, kal_cons, kal_srch, kal_tree, kal_list | reduced | | | | not started |
-
-kal_llr_in's setup slack after global routing went from -0.17 ns in its first run to +0.02 ns, after the CCE sum
-read address of kal_llr_norm became a counter.
+Earlier runs under the former constraints (port delays against the ideal clock, a 0.2 ns hold margin, and 0.05 ns
+for kal_dec) do not count for sign-off. kal_leaf passed under them (+0.08 / +0.70 ns slow, +4.91 / +0.10 ns
+fast). kal_llr_in, kal_sort and kal_enc got through global routing
+with +0.02, -0.02 and +0.03 ns of setup slack and were stopped in detailed routing or antenna repair. kal_rrec,
+kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 
 ## Known issues
 
-- Release 1.0 is not reached, because the layout and gate-level sign-off are not complete. Of the twelve layout
-  runs, kal_regs and kal_leaf finished and pass, kal_jobq misses after two runs, kal_llr_in and kal_dec finished
-  detailed routing and were in antenna repair, kal_sort and kal_enc were stopped in detailed routing, and kal_rrec,
-  kal_cons, kal_srch, kal_tree and kal_list have not been started (table in the Layout section). The flops that drive
-  the SRAM macro inputs miss slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit
-  TOP=kal_llr_in` and `TOP=kal_enc`). The flow's hold repair closed it in the global routing of both units.
-- kal_dec's first layout run left 2 Metal2 spacing violations that 57 detailed-routing iterations did not remove.
-  Both sit at the die edge between the `clk` pin and an `i_tables` pin, because its 5,778 pins are placed one track
-  apart (`PNR_PIN_ARGS_kal_dec`). Its second run needs more room around the clock pin.
-- kal_jobq misses its layout after two runs. Its best figure is -0.13 ns of setup slack after global routing in the
-  first run, on the path from the ring-size input port through the fetch index to the AXI read address register. The
-  fetch index and the ring base are now registers, so no ring port reaches that adder. The second run, on the fixed
-  RTL, stopped in clock-tree synthesis: the hold repair to the 0.2 ns margin found 7,114 endpoints below it, inserted
-  7,887 delay cells and reached the flow's buffer limit (`make pnr UNIT=kal_jobq`). Almost all of these endpoints are
-  register-to-register paths at the fast corner (see the port-delay entry below). Before placement with the layout
-  port delays, the worst path from a ring port moved from +1.41 ns to +4.04 ns with the fix (measured before the
-  last of its two changes). The worst path of `make synth-unit TOP=kal_jobq` is now inside kal_jobq_wr at +1.59 ns,
-  down from +2.66 ns between builds with no change to that file.
+- Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs,
+  kal_dec and kal_jobq pass, and kal_llr_in, kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree, kal_leaf, kal_sort
+  and kal_list have not been laid out (Layout section). At the pace of kal_jobq, 40,000 cells in 2 h 20 min beside one
+  other run, the nine runs left take about 12 hours with two at a time. The flops that drive the SRAM macro inputs miss
+  slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and
+  `TOP=kal_enc`), which the flow's hold repair closed in the global routing of both units under the former
+  constraints.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
-- The gate-level sign-off is not complete. The netlist of `make synth` flattens to 2.3 million gates at 10.5 GB and
-  did not finish in a simulator on this machine, so the checks run on unit netlists, as the sign-off allows. Started
-  from X on Icarus, the netlists of kal_regs, kal_jobq, kal_llr_in, kal_enc, kal_sort, kal_leaf and kal_dec leave
-  reset with every checked output known (`make gls-reset`). For a unit inside the block the checked outputs are its
-  handshakes with other units, such as valids, starts, dones and idles, so the check only shows that they are known
-  while the unit is idle after reset. The same check is set up for kal_srch, kal_cons, kal_rrec and kal_list but has
-  not been run on their netlists. The PDCCH job at L=8 passes on kal_top with the netlists of kal_regs, kal_jobq,
-  kal_llr_in and kal_dec in place of their RTL (`make gls-top GROUP=kal_regs,kal_jobq,kal_llr_in,kal_dec`, 10 min 29 s
-  and 5.9 GB), with those of kal_leaf and kal_enc (`GROUP=kal_leaf,kal_enc`, 8 min 38 s), and with that of kal_sort
-  (`GROUP=kal_sort`, 51 min and 1.6 GB beside three layouts). The netlists of kal_list, kal_rrec, kal_cons, kal_srch
-  and kal_tree have not been simulated in kal_top.
+- The gate-level checks run on unit netlists, as the sign-off allows, because the netlist of `make synth` flattens
+  to 2.3 million gates at 10.5 GB and did not finish in a simulator on this machine. Every unit netlist leaves reset
+  from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with
+  every unit netlist in place of its RTL, in six groups (`make gls-top`). doc/verification.rst gives their times and
+  memory. For a unit inside the block the checked outputs are its handshakes with other units, such as valids,
+  starts, dones and idles, so the check only shows that they are known while the unit is idle after reset.
+  test_gls_reset.py counts reset cycles from its own flag rather than from `rst_n`. The kal_list and kal_rrec group
+  peaked at 9.3 GB with two compile jobs, so more than two may not fit beside other work.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
@@ -246,21 +264,21 @@ read address of kal_llr_norm became a counter.
   and reaches one whole job of each kind per trace. The fairness case (a final
   low-ring job behind one high-ring record) is reached only by the unit test and the progress proof, not by a cover
   trace.
-- `synth-unit` times with `syn/constraint.sdc`, so its port paths see the layout's delays. The unit synthesis table
-  above was measured with the former unit constraints, whose 1.0 ns port delays make port paths about
-  1.0 ns better. kal_srch keeps only 0.13 ns above the 1.5 ns that placement, wires and hold buffers took from the
-  failing paths so far, on the register-to-register hit weight multiply, and that path varied by about 0.2 ns between
-  builds with no change to its file. kal_srch and kal_tree have not been timed at full size with the layout port
-  delays. Before placement every unit misses hold by about 0.13 ns from flops straight to output ports, because of the
-  -0.3 ns minimum output delay, which the layout's hold repair has to close.
-- The port delays of `syn/constraint.sdc` are measured against the ideal clock, while the flops see the propagated
-  clock (1.15 to 1.39 ns of insertion delay at the slow corner and 0.68 to 0.90 ns at the fast corner in kal_jobq).
-  Input hold is therefore pessimistic and output hold optimistic. In kal_sort (L=4) after global routing, the hold
-  repair put two delay cells after a NAND4 that a 0.84 ns path from `i_ext_metric[106]` shares with a long path from
-  `i_ext_metric[183]` into the same pruning register, and the long path missed setup by 0.02 ns. The same endpoint
-  has +0.97 ns of slow-corner hold slack with the cells in place. We tried port delays referenced to a register's
-  clock pin (`-reference_pin`) on kal_jobq's placed design followed by clock-tree synthesis: at the fast corner the
-  endpoints below 0.2 ns of hold slack whose worst path starts at an input port fell from 2,500 to 9, those ending
-  at an output port rose from 0 to 836, and the total went from 7,011 to 7,706, almost all register to register. So
-  the change would help kal_sort but not kal_jobq, and it was not made, because the finished layouts were signed off
-  with the present SDC. kal_sort's first run was stopped in detailed routing again for lack of time.
+- The first unit synthesis table was measured with the former unit constraints, whose 1.0 ns port delays make port
+  paths about 1.0 ns better than `syn/constraint.sdc` does. At full size with the present SDC kal_srch keeps +1.68 ns,
+  only 0.18 ns above the 1.5 ns that placement, wires and hold buffers took from the failing paths so far, on its
+  register-to-register hit weight multiply, and that path varied by about 0.2 ns between builds with no change to its
+  file. Cell counts of the same RTL differ between builds by up to 10% (kal_tree 280,950 against 311,204), and the
+  cause was not looked into.
+- The port delays are referenced to the first standard-cell flop that the SDC finds, so the budget at a unit boundary
+  holds only as far as the top-level clock tree clocks the reference flops of two neighbouring units together. In
+  kal_dec that flop sees 0.34 ns of insertion delay at the fast corner, against 0.29 to 0.40 ns over all its flops.
+  kal_sort's former miss of 0.02 ns after global routing, on a path that shared two hold-repair delay cells with a long
+  path from `i_ext_metric[183]`, has not been laid out again under the new budget.
+- test_list.py has one pytest node per configuration and seed, so a replay by `KAL_SEED` over the whole file fails
+  the nodes of the other seeds. The replay command that a failure prints names its own node.
+- The top-level register manager lowers `bready` and `rready` one clock edge after a pause is set. A test that pauses
+  it just after an edge and drives the port by hand at once would see them high for one more cycle. The present
+  callers wait three cycles.
+- `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
+  has been run on kal_dec and kal_jobq only.
