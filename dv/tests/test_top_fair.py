@@ -479,7 +479,8 @@ async def shared_deadline_sweep(dut):
         job = PdcchJob(bench.tag, RNTIS[:4], DEADLINE_CANDS, LIST_SIZES[step % 3], slot, SCRAMBLE)
         decode = await env.post_decode(job, None, bench.config, f"PDCCH 0x{bench.tag:x} deadline {delay}")
         await env.wait_read(decode.read_addr, 8, after=decode.posted)
-        # A tick that comes before the job takes its bank expires the bank under a job that then waits for good.
+        # A tick before the job takes its bank would expire the bank, and the job would then wait for WAIT_TICKS more
+        # ticks, which the sweep never sends, to end STALE_SLOT.
         await env.wait_status(REGS["STATUS_RUNNING"], poll=1)
         uci = await bench.post_uci(step % len(UCI_VARIANTS))
         await ClockCycles(dut.clk, delay or 1)
