@@ -5,7 +5,7 @@ Kalmia-SCL is one synchronous block on a single 96 MHz clock with one synchronou
 jobs into two descriptor rings, the block fetches them over its AXI4 manager, decodes PDCCH and PBCH from LLRs that
 arrive on its AXI4-Stream input, encodes UCI onto its AXI4-Stream output, and writes one result record per job. This
 note describes how each unit does its part. What is visible at the ports, in the registers and in memory is specified in
-doc/interface.rst, and this note does not repeat it.
+the interface specification, and this note does not repeat it.
 
 .. code-block:: text
 
@@ -27,7 +27,9 @@ bit. Leaf metrics are summed in balanced carry-save trees (section II.B of the s
 
 Figures in this note are from synthesis with yosys and abc against the IHP SG13G2 slow-corner library
 (sg13g2_stdcell_slow_1p08V_125C) and OpenSTA at 10.4 ns, before placement and without wire load, unless a section says
-otherwise. Each figure names the command that measured it.
+otherwise. Each figure names the command that measured it. The full-size figures of kal_rrec, kal_cons and kal_enc were
+measured with the former unit constraints, whose 1.0 ns port delays make port paths about 1 ns better than the 2.0 ns
+of ``syn/constraint.sdc`` that ``make synth-unit`` now reads.
 
 Constant tables
 ---------------
@@ -711,9 +713,10 @@ Timing and size
 
 We synthesize with Yosys (``read_slang``, ``synth -flatten``, ``abc -D 10400``) against the slow-corner
 library ``sg13g2_stdcell_slow_1p08V_125C``, buffer high-fanout nets with OpenROAD ``repair_design
--pre_placement`` and time with OpenSTA at 10.4 ns. The constraints are those of the unit timing script
+-pre_placement`` and time with OpenSTA at 10.4 ns. The constraints were the former unit constraints
 (1.0 ns input and output delay, 0.3 ns clock uncertainty, no wire parasitics), so the slack below is a
-pre-placement figure.
+pre-placement figure, and its port paths are about 1 ns better than with the 2.0 ns port delays that
+``syn/constraint.sdc`` now gives in the commands below.
 
 .. list-table::
    :header-rows: 1
@@ -1164,11 +1167,14 @@ The unit test drives kal_jobq with cocotbext-axi's AXI RAM as memory, with
 injected read and write errors and random stalls on all five channels, and
 with small stand-ins for kal_srch, kal_enc, the lock port and the kal_regs
 side. Expected records and headers are built from the memory formats of the
-specification. A bounded SymbiYosys proof (two-entry rings, abstract memory
-with any delay and any error response) checks that every consumer step
-carries exactly one retired result or one fetch error, that descriptors are
-fetched in ring order, that bursts keep to 16 beats inside a 4 KB page and
-that handshake payloads hold until accepted.
+specification. A SymbiYosys proof by k-induction (four-entry rings, an
+abstract memory that answers every handshake within two stall cycles with any
+response, and kal_srch and kal_enc abstracted with bounded delays) shows that
+every consumer step carries exactly one retired result or one fetch error,
+that descriptors are fetched in ring order, each once, and that every held
+job retires within a bound (section Job queue proof of the verification
+plan). That bursts keep to 16 beats inside a 4 KB page and that handshake
+payloads hold until accepted is checked by assertions in the simulations.
 
 Decode job engine (kal_srch)
 ----------------------------
@@ -1335,9 +1341,9 @@ and buffer writes) and kal_enc_out (output buffer and stream). kal_enc holds
 the job parameters, requests the construction from kal_cons and sequences the
 other units. Sizes live in kal_enc_pkg.
 
-A job runs through four phases. The job retires with ``o_uci_done`` at the
-end of the last one, and the drain of the packet overlaps nothing else in the
-encoder.
+A job runs through three phases and a drain. The job retires with
+``o_uci_done`` at the end of MATCH, and the drain of the packet overlaps
+nothing else in the encoder.
 
 .. list-table:: Encoder phases
    :header-rows: 1

@@ -1,12 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part
-in it and saw only the requirements and the plan. They worked concrete cases
-through it and reported faults they could show. The table keeps each finding
-with its failing case, its severity, the fix or the reason for none, and the
-test or run that covers it. Rows S1 to S4 are cases the specification settles
-on its own, and they carry the same columns.
+The architecture was reviewed before design work, independently of its
+drafting and from the requirements and the plan alone. The review worked
+concrete cases through it and reported faults it could show. The table keeps
+each finding with its failing case, its severity, the fix or the reason for
+none, and the test or run that covers it. Rows S1 to S4 are cases the
+specification settles on its own, and they carry the same columns.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +77,7 @@ on its own, and they carry the same columns.
      - A better-metric path that failed an unmasked CRC bit but whose masked bits match another RNTI would be reported as a false DCI.
      - minor
      - An unmasked mismatch clears the mask, and the winner is taken among unfailed paths.
-     - test_list.py::failed_path_with_other_rnti, test_top.py::corners
+     - test_list.py::failed_path_with_other_rnti
    * - R13
      - At K = 64, N = 512 a frozen leaf that writes no partial sums leaves a stale stage-2 row from an earlier non-frozen leaf for a later combine.
      - minor

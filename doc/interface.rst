@@ -1602,9 +1602,9 @@ cycle. Ring index widths are 12 bits and addresses 40 bits.
      - in
      - 1
      - Pulse when every job the abort ended has retired
-   * - ``o_metric_thr``, ``o_erase_thr``, ``o_norm_target``
+   * - ``o_metric_thr``, ``o_erase_thr``, ``o_norm_target``, ``o_shadow_margin``
      - out
-     - 16, 14, 5
+     - 16, 14, 5, 12
      - Configuration registers
    * - ``o_ring_base[2]``
      - out

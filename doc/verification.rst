@@ -62,7 +62,8 @@ Unit tests
 ----------
 
 Only the hardest units have a testbench of their own. The harness tops
-``kal_srch_tb`` and ``kal_enc_tb`` sit in ``dv/tb``.
+``kal_cons_tb``, ``kal_enc_tb``, ``kal_list_tb`` and ``kal_srch_tb`` sit in
+``dv/tb``.
 
 .. list-table::
    :header-rows: 1
@@ -106,9 +107,9 @@ Only the hardest units have a testbench of their own. The harness tops
      - kal_rrec
      - Repetition combining, puncturing, shortening, PBCH descrambling, random
        codes, the nonzero count, spare-buffer isolation, abort and reset.
-     - 11 to 18
+     - 11 to 19
    * - test_cons.py
-     - kal_cons
+     - kal_cons_tb
      - Frozen mask, PC positions, leaf classes and CRC order against a
        reference on py3gpp tables, and the double buffer. Both request ports
        are driven. Every build holds a different valid request on the other
@@ -122,7 +123,7 @@ Only the hardest units have a testbench of their own. The harness tops
      - kal_tree (L 8 and N 512, L 2 and N 64)
      - Full SC schedules at N = 32 to 512 with random pointers, back-to-back
        ops, chunk order, saturation and minus zero, reset.
-     - per build
+     - 1 to 5
    * - test_leaf.py
      - kal_leaf
      - Directed leaf metrics and random leaves back to back.
@@ -137,7 +138,7 @@ Only the hardest units have a testbench of their own. The harness tops
      - Random attempts of every mode and list size, failed path with another
        RNTI, two RNTIs on two paths, near-RNTI shadow, PBCH seed, early stop
        and gate, metric and offset saturation, reset.
-     - 0x4C15, 12, simulator seed per build, 0x1157 and 0x2A0B
+     - 0x4C15, 12 to 19, simulator seed per build, 0x1157 and 0x2A0B
    * - test_core_smoke.py
      - kal_core
      - Clean PDCCH at N = 32 and 512 at every list size, NOCRC at N = 32,
@@ -165,7 +166,7 @@ Only the hardest units have a testbench of their own. The harness tops
      - Candidate walk field by field, short packet, nested dedup in both
        orders, 48 hits, hidden preparation, deadline mid-decode and
        mid-prepare, abort, PBCH.
-     - 11 to 61
+     - 11 to 71
    * - test_enc.py
      - kal_enc_tb
      - Every CRC and PC case and rate-matching class, random jobs, back to
@@ -191,15 +192,15 @@ time-outs name the first one in their message.
      - Seed
    * - pdcch_mix
      - Bit-exact PDCCH over every mode and list size, a short packet, the
-       low ring, 48 hits.
+       low ring, attempt-level and job-level malformed checks.
      - 11, 12
    * - pdcch_random
      - Bit-exact random slots, several hundred attempts.
      - 21
    * - k_above_resolved_e
-     - An AL1 candidate with K above its resolved E is MALFORMED after a full
-       candidate list.
-     - 11
+     - An AL1 candidate with K above its resolved E is MALFORMED after 16
+       other candidates and alone.
+     - 11, 13
    * - attempt_malformed_al_code
      - AL_CODE 5 to 7 give attempt-level MALFORMED, and the queue continues.
      - 15
@@ -290,7 +291,7 @@ new error.
 Ring tests
 ~~~~~~~~~~
 
-``test_top_rings.py`` runs both rings together on ``kal_top``. Its helper
+``test_top_rings.py`` runs both rings together on ``kal_top``. Its environment
 ``kal_rings_env.py`` watches every ``m_axis_uci`` beat, checks that a stalled
 beat is held unchanged and that every started packet ends with ``tlast``, and
 finds each job's descriptor read, payload or candidate-list read and result
@@ -339,17 +340,17 @@ cycles after a PRODUCER write or a ``tlast``.
 ``test_top_fair.py`` checks the fairness of the result writer and the
 construction unit that kal_srch and kal_enc share. In the writer tests every
 write response is held 300 cycles. A UCI job finishes encoding while the
-writer is busy, and 40 high-ring jobs that end at once follow it (malformed
-descriptors of eight kinds, and in two tests eight descriptor read errors
-among them). From the first cycle of the UCI packet at most one high-ring
-record may begin before the UCI record, its last write response must come
-within 1,092 cycles, and LOW_CONSUMER must read 1 within 1,124 cycles. Every
-record is compared with the model. The shared tests sweep the UCI start
-against decode prepares in four ways: the UCI job is published from 300
-cycles before to 600 cycles after a decode job, a waiting decode job's slot
-completes during UCI encodes, CTRL.ABORT is written in a UCI build at
-N = 1,024, and a bank expires under a running PDCCH job with a UCI job queued
-behind it. Every result and packet is compared with the model.
+writer is busy, and 40 high-ring jobs that end at once follow it (seven kinds
+of malformed descriptor and empty candidate lists, and in three of the four
+tests eight descriptor read errors among them). From the first cycle of the
+UCI packet at most one high-ring record may begin before the UCI record, its
+last write response must come within 1,092 cycles, and LOW_CONSUMER must read
+1 within 1,124 cycles. Every record is compared with the model. The shared
+tests sweep the UCI start against decode prepares in four ways: the UCI job is
+published from 300 cycles before to 600 cycles after a decode job, a waiting
+decode job's slot completes during UCI encodes, CTRL.ABORT is written in a UCI
+build at N = 1,024, and a bank expires under a running PDCCH job with a UCI
+job queued behind it. Every result and packet is compared with the model.
 
 Corner tests
 ~~~~~~~~~~~~
@@ -590,9 +591,8 @@ Review findings
      - test_core_smoke.py::nocrc_single_leaf, test_core.py::core_regression.
        The top-level gap stays in the known-issues list.
    * - R8
-     - test_jobq.py::jobq_fetch_error_each_beat. A top-level test with a read
-       error on each descriptor beat is not covered, because the AXI memory model
-       of the testbench cannot return error responses.
+     - test_jobq.py::jobq_fetch_error_each_beat,
+       test_top_errors.py::descriptor_beat_errors
    * - R9
      - test_enc.py::pc_bits (E = K + 3), test_jobq.py::jobq_malformed (E below
        K + n_PC)
@@ -601,7 +601,7 @@ Review findings
    * - R11
      - test_srch.py dedup tests in both orders, test_top.py::corners
    * - R12
-     - test_list.py::failed_path_with_other_rnti, test_top.py::corners
+     - test_list.py::failed_path_with_other_rnti
    * - R13
      - test_top.py::pdcch_random and ::pdcch_mix, test_core.py::core_regression
        (per-leaf trace at several K)
@@ -775,7 +775,9 @@ merge, when the merge holds a line that is not a coverage point, and when the
 report has no total line.
 
 Exclusions sit in ``dv/coverage/exclusions.txt``, one file and line range per
-line with its reason, and only code that no input can reach is excluded.
+line with its reason. Only code that no input can reach is excluded, besides
+two return arms in ``kal_pkg.sv`` that Verilator cannot count and whose
+reason shows both taken.
 
 The cover points are cover properties in ``dv/coverage/bind``, bound into the
 RTL modules, so the RTL carries none of them.

@@ -1,4 +1,4 @@
-// Bounded proof harness of kal_list at N = 32 and four paths.
+// Proof harness of kal_list at N = 32 and four paths.
 module kal_list_formal
   import kal_pkg::*;
 (

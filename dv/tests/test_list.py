@@ -26,7 +26,7 @@ CRC_UNMASKED = 8
 
 PDCCH, PBCH, NOCRC = 0, 1, 2
 HIT, NO_HIT, GATED = 0, 2, 4
-SHADOW_MARGIN = 64  # SHADOW_MARGIN reset value
+SHADOW_MARGIN = 64
 
 # g_CRC24C(D) of 38.212 clause 5.1, exponents below D^24
 CRC24C_TERMS = (23, 21, 20, 17, 15, 13, 12, 8, 4, 2, 1, 0)

@@ -15,7 +15,7 @@ from kal_model.stimulus import codeword, dci_frames, near_pair_channel, noise_ch
 from kal_model.frontend import READ_ALL_ZERO, READ_ERASED, READ_OK, RECIP  # noqa: E402
 
 HIT = km.STATUS["HIT"]
-SHADOW_MARGIN = 64  # SHADOW_MARGIN reset value
+SHADOW_MARGIN = 64
 RNTIS = (0x1234, 0xBEEF, 0x0001, 0x7FFF, 0x8000, 0x4A4A, 0x0F0F, 0xC3C3)
 
 

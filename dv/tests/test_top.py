@@ -294,7 +294,7 @@ async def pdcch_random(dut):
 @cocotb.test()
 async def k_above_resolved_e(dut):
     """Covers: requirement 4 (an AL1 candidate with A=100 has K=124 above its resolved E=108 and is MALFORMED),
-    after a full candidate list."""
+    after 16 other candidates and alone."""
     env = await start_env(dut, seed=13)
     rng = np.random.default_rng(11)
     board = Scoreboard(env)
