@@ -50,7 +50,7 @@ specification settles on its own, and they carry the same columns.
    * - R7
      - The N = 32 case with a single non-frozen leaf needs K of 4 or less, which no CRC-24 mode reaches at the top level.
      - serious
-     - The decoder core accepts any K from 1 to N and runs the case in its own testbench. The known-issues list states the top-level gap.
+     - The decoder core accepts any K from 1 to 164 and runs the case in its own testbench. The known-issues list states the top-level gap.
      - test_core_smoke.py::nocrc_single_leaf, test_core.py::core_regression. No top-level mode reaches it (known issue).
    * - R8
      - An error on the descriptor beat that holds the result address leaves nowhere to write the result.

@@ -1330,8 +1330,10 @@ descriptor's list size.
 - After every leaf, frozen or not: m is the smallest PM of the active paths,
   every PM is reduced by m and OFFSET = min(2^20 - 1, OFFSET + m).
 
-The absolute metric of a path is min(2^20 - 1, PM + OFFSET). It never
-decreases along a path, and logical path order is absolute-metric order.
+The absolute metric of a path is min(2^20 - 1, PM + OFFSET), and it never
+decreases along a path. Logical path order is absolute-metric order after a
+non-frozen leaf. A frozen leaf adds each path's own pattern-0 metric and keeps
+the order, so after one the lower-index path can have the larger metric.
 
 CRC and RNTIs
 ~~~~~~~~~~~~~
