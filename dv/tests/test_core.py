@@ -25,8 +25,11 @@ L_MAX = PARAMS["L_MAX"]
 N_MAX_UL = PARAMS["N_MAX_UL"]
 LEAVES_MAX = PARAMS["LEAVES_MAX"]
 K_MAX_DL = PARAMS["K_MAX_DL"]
+A_MAX_DCI = PARAMS["A_MAX_DCI"]
+SORT_LATENCY = PARAMS["SORT_LATENCY"]
 ABORTED = km.STATUS["ABORTED"]
 HIT = km.STATUS["HIT"]
+WATCHDOG = km.STATUS["WATCHDOG"]
 STATUS_NAMES = {value: name for name, value in km.STATUS.items()}
 METRIC_THR = 512
 SHADOW_MARGIN = 64
@@ -34,6 +37,10 @@ ABORT_LIMIT = 16
 LATENCY_TARGET = 1200
 NOISE_TARGET = 600
 NOISE_ATTEMPTS = 32
+WATCHDOG_MAX = 1200
+WATCHDOG_LEAF = 8
+WATCHDOG_MARGIN = 64
+START_END_CYCLES = 4
 RNTIS = (0x1234, 0xBEEF, 0x0001, 0x7FFF, 0x8000, 0x4A4A, 0x0F0F, 0xC3C3)
 
 
@@ -201,6 +208,61 @@ def latency_cases():
     return clean, noise
 
 
+def longest_cases():
+    """NOCRC codes at N = 512 with every leaf non-frozen, and masks with frozen leaves of both parities."""
+    rng = np.random.default_rng(0x5120)
+    n = 4 * LEAVES_MAX
+    one_bit = 4 * np.arange(LEAVES_MAX) + rng.integers(0, 4, LEAVES_MAX)
+    full = rng.choice(LEAVES_MAX, (K_MAX_DL - LEAVES_MAX) // 3, replace=False)
+    masks = [("every leaf K=128", one_bit),
+             ("every leaf K=164", np.union1d(one_bit, (4 * full[:, None] + np.arange(4)).ravel())),
+             ("even leaves K=64", one_bit[0::2]),
+             ("odd leaves K=64", one_bit[1::2]),
+             ("upper half K=128", np.arange(n // 2, n, 2))]
+    for density in (0.2, 0.5, 0.8, 0.95):
+        chosen = np.flatnonzero(rng.random(LEAVES_MAX) < density)
+        extra = rng.choice(np.setdiff1d(np.arange(n), one_bit[chosen]), rng.integers(0, K_MAX_DL - len(chosen) + 1),
+                           replace=False)
+        masks.append((f"random density {density}", np.union1d(one_bit[chosen], extra)))
+
+    cases = []
+    for label, info_pos in masks:
+        code = custom_code(n, info_pos)
+        sent = rng.integers(0, 2, code.k)
+        x = km.polar_encode(km.encoder.place_bits(code, sent))
+        chan = np.where(x == 1, -20, 20) + rng.integers(-6, 7, code.n)
+        case = Case(f"longest {label}", code, chan, 8, ())
+        case.sent = sent
+
+        # The result holds the first A_MAX_DCI decided bits, and the per-leaf trace checks the rest
+        case.expected["payload"] = case.expected["payload"][:A_MAX_DCI]
+        cases.append(case)
+    return cases
+
+
+def op_cycles(log2_n):
+    return sum((1 << (log2_n - s)) * 2 * -(-(1 << (s - 1)) // LANES) for s in range(3, log2_n + 1))
+
+
+def watchdog_bound(code):
+    return min(op_cycles(code.log2_n) + WATCHDOG_LEAF * code.leaves + WATCHDOG_MARGIN, WATCHDOG_MAX)
+
+
+def estimate_cycles(code):
+    """Attempt length of a clean codeword that runs to its last leaf, from the cost model of the leaf loop."""
+    cycles = op_cycles(code.log2_n) + START_END_CYCLES
+    frozen_run = 0
+    for q, leaf_class in enumerate(code.leaf_class):
+        trailing_ones = (q ^ (q + 1)).bit_length() - 1
+        if leaf_class != LEAF_FROZEN:
+            frozen_run = 0
+            cycles += SORT_LATENCY + 2 + (q & 1)
+        else:
+            frozen_run += 1
+            cycles += 1 if frozen_run >= 1 << trailing_ones else 3
+    return cycles
+
+
 # BENCH
 
 class Bench:
@@ -293,6 +355,7 @@ class Bench:
                         f"{len(self.traces)} trace pulses, model {len(case.expected['trace'])} leaves, "
                         f"o_idle {int(dut.o_idle.value)})")
         dut.i_abort.value = 0
+        self.counted = self.done_cycle - start_cycle
         self.abort_latency = None if abort_cycle is None else self.done_cycle - abort_cycle
         return None
 
@@ -383,7 +446,8 @@ async def run_cases(dut, cases):
         cycles[case.name] = bench.result["cycles"]
         frozen = sum(1 for trace in bench.traces if trace["frozen"])
         profiles[case.name] = {"status": bench.result["status"], "frozen": frozen,
-                               "non_frozen": len(bench.traces) - frozen, "op_cycles": bench.op_cycles}
+                               "non_frozen": len(bench.traces) - frozen, "op_cycles": bench.op_cycles,
+                               "counted": bench.counted}
         if errors:
             failures.append(f"{case.name}: " + "; ".join(errors[:3]))
         dut._log.info(f"{case.name}: status {bench.result['status']} (model {case.expected['status']}), "
@@ -438,6 +502,39 @@ async def core_latency(dut):
         if average > NOISE_TARGET:
             failures.append(f"noise-only A={a_len}: average {average:.0f} cycles > {NOISE_TARGET}")
     report(dut, failures, len(clean) + len(noise))
+
+
+@cocotb.test()
+async def core_longest(dut):
+    cases = longest_cases()
+    failures, cycles, profiles = await run_cases(dut, cases)
+    for case in cases:
+        if case.name not in cycles:
+            continue
+        measured = cycles[case.name]
+        estimate = estimate_cycles(case.code)
+        non_frozen = profiles[case.name]["non_frozen"]
+        bound = watchdog_bound(case.code)
+        dut._log.info(f"{case.name}: {non_frozen} non-frozen leaves, {measured} cycles, estimate {estimate}, "
+                      f"watchdog bound {bound}")
+        if profiles[case.name]["counted"] != measured:
+            failures.append(f"{case.name}: o_done {profiles[case.name]['counted']} cycles after the start, "
+                            f"result field {measured}")
+        if profiles[case.name]["status"] == WATCHDOG or measured > bound:
+            failures.append(f"{case.name}: {measured} cycles, status {profiles[case.name]['status']}, bound {bound}")
+        if measured != estimate:
+            failures.append(f"{case.name}: {measured} cycles, estimate {estimate}")
+        if profiles[case.name]["op_cycles"] != op_cycles(case.code.log2_n):
+            failures.append(f"{case.name}: {profiles[case.name]['op_cycles']} op cycles, "
+                            f"want {op_cycles(case.code.log2_n)}")
+        shown = min(case.code.k, A_MAX_DCI)
+        if list(case.expected["payload"][:shown]) != list(case.sent[:shown]):
+            failures.append(f"{case.name}: model did not decode the sent bits")
+    longest = max((cycles[c.name] for c in cases if c.name in cycles), default=0)
+    every_leaf = [cycles.get(c.name) for c in cases if profiles.get(c.name, {}).get("non_frozen") == LEAVES_MAX]
+    if not every_leaf or longest not in every_leaf:
+        failures.append(f"longest attempt {longest} cycles is not a code with every leaf non-frozen")
+    report(dut, failures, len(cases))
 
 
 # RUNNER
