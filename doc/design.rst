@@ -455,6 +455,7 @@ Watchdog
 The bound is fixed per code length as the op cycles, plus 8 cycles per leaf, plus 64, and at most 1,200. The 8 cycles
 are the leaf budget of the architecture, not the leaf loop, so the bound stays 1,200 at N = 512 and does not follow
 SORT_LATENCY. The longest attempts below assume every leaf non-frozen and use the cycle costs of the budget below.
+The one at N = 512 is also measured there.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +477,7 @@ SORT_LATENCY. The longest attempts below assume every leaf non-frozen and use th
      - 484
    * - 512
      - 1,200
-     - 972 (663 for K up to 164)
+     - 972 (663 over the downlink range)
 
 The bound holds for every K at every N, NOCRC attempts included. An assertion states that the watchdog never fires.
 
@@ -488,8 +489,10 @@ At N = 512, L = 8 an attempt costs 264 op cycles and 4 cycles for its start and 
 - 1 cycle for a frozen leaf whose left subtree is all frozen, and 3 for any other frozen leaf.
 - SORT_LATENCY + 2 = 5 cycles for a non-frozen leaf with q even, and SORT_LATENCY + 3 = 6 with q odd.
 
-The measurements below are RTL runs of the decoder core (``make test``, core_latency of dv/tests/test_core.py) with
-clean codewords, eight RNTIs and the gate open. The estimates use this cost model.
+The measurements below are RTL runs of the decoder core on clean codewords (``make test``, core_latency and
+core_longest of dv/tests/test_core.py). The DCI cases of core_latency use eight RNTIs and the gate open. The NOCRC
+cases of core_longest use list size 8 and frozen masks made up for the test, and they check that every attempt ends
+as a HIT, decodes the sent bits and takes exactly the estimate. The estimates use this cost model.
 
 .. list-table::
    :header-rows: 1
@@ -506,8 +509,23 @@ clean codewords, eight RNTIs and the gate open. The estimates use this cost mode
      - 55
      - 649
      - 649
+   * - NOCRC, K = 128 and K = 164, every leaf non-frozen
+     - 128
+     - 972
+     - 972
+   * - NOCRC, K = 64, even leaves non-frozen
+     - 64
+     - 780
+     - 780
+   * - NOCRC, K = 64, odd leaves non-frozen
+     - 64
+     - 716
+     - 716
 
-The longest attempt over the downlink range at N = 512 (K = 164, E = 361) is estimated at 663 cycles.
+The longest attempt over the downlink range at N = 512 (K = 164, E = 361) is estimated at 663 cycles. K is at most
+164 in every mode, because the CRC order table holds 164 entries and kal_list asserts the limit. Every leaf can
+therefore be non-frozen only for K from 128 to 164. core_longest also runs four random NOCRC masks with 91 to 124
+non-frozen leaves, and each one takes exactly its estimate (836 to 959 cycles).
 
 Noise-only attempts end much earlier, because every path fails an unmasked CRC bit well before the last leaf. The
 core test runs 32 noise attempts per size with eight RNTIs and the gate of METRIC_THR = 512, and each one ends as

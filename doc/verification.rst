@@ -147,9 +147,11 @@ Only the hardest units have a testbench of their own. The harness tops
      - kal_core
      - Bit-exact regression against the model's per-leaf trace and result
        (clean and noisy frames over N and L, noise only, near and two RNTIs,
-       ties, saturation, NOCRC K = 1 to 4, PBCH), abort at seven points, and
-       latency.
-     - 0xC0DE, 0xAB0, 0x1A7
+       ties, saturation, NOCRC K = 1 to 4, PBCH), abort at seven points,
+       latency, and the longest attempt at N = 512 (NOCRC with every leaf
+       non-frozen at K = 128 and 164, even, odd and random leaves) against
+       the cycle estimate and the watchdog bound.
+     - 0xC0DE, 0xAB0, 0x1A7, 0x5120
    * - test_core_bound.py
      - kal_core_formal (L 4 and N 32)
      - Random codes, attempt parameters, channel LLRs, aborts and resets
