@@ -13,6 +13,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink
 import kal_sim
 from kal_model.construction import select_log2_n
 from kal_model.encoder import channel_interleave, encode_uci, uci_pc_counts
+from kal_rings_env import peer_uci_bits
 
 CLOCK_NS = 10
 PAY_WORD_BITS = 64
@@ -83,6 +84,44 @@ def random_case(rng):
             n = 1 << rng.randint(5, 10)
         if valid_case(a, e, n):
             return a, e, n
+
+
+# (A, E, N field, N, rate matching, n_PC^wm) at the switching points of N selection, rate matching, pre-freezing
+# and the PC bits
+RANGE_EDGES = [
+    (13, 36, 0, 32, "repetition", 0),  # 8E = 9 x 2^5 and 16K < 9E
+    (12, 37, 0, 64, "shortening", 0),
+    (20, 72, 0, 64, "repetition", 0),  # 8E = 9 x 2^6
+    (20, 73, 0, 128, "puncturing", 0),
+    (100, 288, 0, 256, "repetition", 0),  # 8E = 9 x 2^8
+    (100, 289, 0, 512, "puncturing", 0),
+    (200, 576, 0, 512, "repetition", 0),  # 8E = 9 x 2^9
+    (200, 577, 0, 1024, "puncturing", 0),
+    (312, 576, 0, 512, "repetition", 0),  # 16K = 9E - 16
+    (313, 576, 0, 1024, "shortening", 0),  # 16K = 9E
+    (21, 8192, 0, 256, "repetition", 0),  # 8K = 2^8
+    (22, 8192, 0, 512, "repetition", 0),
+    (53, 8192, 0, 512, "repetition", 0),  # 8K = 2^9
+    (54, 8192, 0, 1024, "repetition", 0),
+    (14, 48, 0, 64, "puncturing", 0),  # 4E = 3N, where the low-index pre-freezing bound changes
+    (14, 47, 0, 64, "puncturing", 0),
+    (30, 96, 0, 128, "puncturing", 0),
+    (30, 95, 0, 128, "puncturing", 0),
+    (60, 192, 0, 256, "puncturing", 0),
+    (60, 191, 0, 256, "puncturing", 0),
+    (100, 384, 0, 512, "puncturing", 0),
+    (100, 383, 0, 512, "puncturing", 0),
+    (300, 768, 0, 1024, "puncturing", 0),
+    (300, 767, 0, 1024, "puncturing", 0),
+    (19, 768, 1024, 1024, "puncturing", 1),
+    (19, 767, 1024, 1024, "puncturing", 1),
+    (325, 768, 0, 1024, "puncturing", 0),  # 16K = 7E at N = 1024
+    (326, 768, 0, 1024, "shortening", 0),
+    (12, 42, 1024, 1024, "puncturing", 0),  # fewest coded bits that puncture N = 1024
+    (12, 41, 1024, 1024, "shortening", 0),
+    (100, 512, 0, 512, "repetition", 0),  # E = N at 512
+    (1012, 1023, 0, 1024, "shortening", 0),  # largest K, every usable position carries a bit
+]
 
 
 # HARNESS
@@ -441,6 +480,24 @@ async def throughput(dut):
         assert drain <= beats + 4, "the drain does not run at one beat per cycle"
 
 
+@cocotb.test()
+async def range_edges(dut):
+    """Each switching point of N selection, rate matching, pre-freezing and the PC bits, against the model."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.backpressure(0.8)
+    rng = random.Random(10)
+    ran = 0
+    for a, e, n, _, _, _ in RANGE_EDGES:
+        if not valid_case(a, e, n):
+            continue
+        payload = random_payload(rng, a)
+        await bench.run_job(a, e, n, payload)
+        await bench.check_packet(a, e, n, payload)
+        ran += 1
+    assert ran > 0
+
+
 # PEER CHECK OF THE MODEL
 
 
@@ -472,6 +529,24 @@ def test_model_matches_py3gpp():
         assert np.array_equal(np.asarray(coded), np.asarray(peer)[order]), f"A={a} E={e} N={resolved}"
         checked += 1
     assert checked >= 10
+
+
+def test_range_edges_match_py3gpp():
+    """Every edge is where its row says, and the model's coded bits equal the py3gpp chain's."""
+    rng = random.Random(12)
+    wrong = []
+    for a, e, n, length, mode, watermark in RANGE_EDGES:
+        reached = (code_length(a, e, n), rm_class(a, e, length), uci_pc_counts(a, e)[1])
+        if reached != (length, mode, watermark):
+            wrong.append(f"A={a} E={e} N={n} reaches {reached}")
+            continue
+        payload = random_payload(rng, a)
+        code, bits = encode_uci(np.array(payload), e, n or None)
+        want, peer_length, _ = peer_uci_bits(payload, e, n)
+        if code.n != peer_length or not np.array_equal(bits, want):
+            wrong.append(f"A={a} E={e} N={n}: model N={code.n}, py3gpp chain N={peer_length}, "
+                         f"{int(np.sum(np.asarray(bits) != want))} coded bits differ")
+    assert not wrong, "\n".join(wrong)
 
 
 # RUNNER
