@@ -12,6 +12,7 @@ from py3gpp.helper import frozen_pos_table, generate_5g_ranking, polar_precode_i
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
 import kal_sim
+from kal_model.construction import frozen_set
 
 N_MAX = 1024
 LOG_N_MAX_UL = 10
@@ -144,6 +145,41 @@ def all_cases():
     cases += [dict(k=k, e=32, log2_n=5, n_pc=0, n_pc_wm=0, crc_il=0) for k in range(1, 5)]
     cases = [c for c in cases if c["log2_n"] <= LOG_N_MAX]
     return [c for c in cases if construct(c["k"], c["e"], 1 << c["log2_n"], c["n_pc"], c["n_pc_wm"]) is not None]
+
+
+def edge(k, e, log2_n, n_pc=0, n_pc_wm=0, crc_il=0):
+    return dict(k=k, e=e, log2_n=log2_n, n_pc=n_pc, n_pc_wm=n_pc_wm, crc_il=crc_il)
+
+
+# (case, rate matching) at the limits of K, E and N and at the switching points of pre-freezing
+RANGE_EDGES = [
+    (edge(25, 25, 5, crc_il=1), "shorten"),  # smallest downlink K at E = K
+    (edge(32, 32, 5, crc_il=1), "repeat"),  # K = E = N
+    (edge(164, 164, 9, crc_il=1), "shorten"),  # largest downlink K under an explicit N = 512
+    (edge(164, 1728, 9, crc_il=1), "repeat"),
+    (edge(164, 384, 9, crc_il=1), "puncture"),  # 4E = 3N, where the low-index bound changes
+    (edge(164, 383, 9, crc_il=1), "puncture"),
+    (edge(161, 368, 9, crc_il=1), "puncture"),  # 16K = 7E
+    (edge(162, 368, 9, crc_il=1), "shorten"),
+    (edge(83, 192, 8, crc_il=1), "puncture"),
+    (edge(83, 191, 8, crc_il=1), "puncture"),
+    (edge(41, 96, 7, crc_il=1), "puncture"),
+    (edge(41, 95, 7, crc_il=1), "puncture"),
+    (edge(20, 48, 6, n_pc=3), "puncture"),
+    (edge(20, 47, 6, n_pc=3), "puncture"),
+    (edge(311, 768, 10), "puncture"),
+    (edge(311, 767, 10), "puncture"),
+    (edge(336, 768, 10), "puncture"),
+    (edge(337, 768, 10), "shorten"),
+    (edge(25, 768, 10, n_pc=3, n_pc_wm=1), "puncture"),
+    (edge(25, 767, 10, n_pc=3, n_pc_wm=1), "puncture"),
+    (edge(18, 42, 10, n_pc=3), "puncture"),  # fewest coded bits that puncture N = 1024
+    (edge(18, 41, 10, n_pc=3), "shorten"),
+    (edge(18, 21, 10, n_pc=3), "shorten"),  # E = K + n_PC at N = 1024
+    (edge(1023, 1023, 10), "shorten"),  # largest uplink K
+    (edge(1023, 1087, 10), "repeat"),
+    (edge(25, 8192, 5, n_pc=3, n_pc_wm=1), "repeat"),  # largest E at the smallest N
+]
 
 
 def rate_matching(case):
@@ -293,6 +329,18 @@ async def construction_matches_reference(dut):
 
 
 @cocotb.test()
+async def range_edge_constructions(dut):
+    """Limits of K, E and N and the switching points of pre-freezing, against the reference."""
+    await start(dut)
+    cases = [case for case, _ in RANGE_EDGES if case["log2_n"] <= LOG_N_MAX]
+    for i, case in enumerate(cases):
+        await build(dut, case, PORTS[i % 2])
+        await swap(dut, PORTS[(i + 1) % 2])
+        check_tables(split_tables(int(dut.o_tables.value)), case)
+    assert cases
+
+
+@cocotb.test()
 async def repetition_matches_py3gpp_ranking(dut):
     """Without pre-freezing, the information set equals py3gpp generate_5g_ranking."""
     await start(dut)
@@ -409,6 +457,21 @@ async def collision_of_swaps(dut):
     await collide(dut, "swap")
 
 
+def test_range_edges_reference_matches_model():
+    """Every edge is where its row says, and the reference and the model give the same frozen mask and PC bits."""
+    wrong = []
+    for case, kind in RANGE_EDGES:
+        n = 1 << case["log2_n"]
+        frozen, pc = construct(case["k"], case["e"], n, case["n_pc"], case["n_pc_wm"])
+        model_frozen, model_pc, _ = frozen_set(n, case["k"], case["e"], case["n_pc"], case["n_pc_wm"])
+        model = ([int(bit) for bit in model_frozen | model_pc], [int(i) for i in np.flatnonzero(model_pc)])
+        if rate_matching(case) != kind:
+            wrong.append(f"{case} is {rate_matching(case)}")
+        elif (frozen, pc) != model:
+            wrong.append(f"{case}: the reference and the model differ")
+    assert not wrong, "\n".join(wrong)
+
+
 # RUNNER
 
 
@@ -424,7 +487,7 @@ def test_cons(log_n_max):
         sources=(kal_sim.REPO / "dv" / "tb" / "kal_cons_tb.sv",),
         parameters={"LOG_N_MAX": log_n_max},
         test_filter=None if full else ("construction_matches_reference|repetition_matches_py3gpp_ranking|"
-                                        "build_takes_the_pulsing_port_parameters"),
+                                        "build_takes_the_pulsing_port_parameters|range_edge_constructions"),
         extra_env={"CONS_LOG_N_MAX": str(log_n_max)},
     )
 
