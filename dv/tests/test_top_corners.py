@@ -8,9 +8,10 @@ from kal_model import job as J
 from kal_model.construction import RM_PUNCTURE, RM_REPEAT, RM_SHORTEN, select_log2_n, select_rm_mode
 from kal_model.encoder import uci_pc_counts
 from kal_model.frontend import CCE_LLRS, candidate_readout, gold_sequence, pdcch_c_init
-from kal_model.job import ATT, Candidate, LlrPacket, PbchJob, PdcchJob
+from kal_model.job import ATT, Candidate, LlrPacket, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from kal_rings_env import RingsEnv, rate_matching_class, uci_code_length
+from kal_top_env import REGS
 
 # RNTI values of both 16-bit extremes, index r at descriptor entry r
 RNTIS = (0x0000, 0xFFFF, 0x1234, 0xBEEF, 0x4A4A, 0x8000, 0x7FFF, 0x0F0F)
@@ -417,10 +418,189 @@ async def uci_corners(dut):
     env.finish()
 
 
+# DESCRIPTOR EDGES
+
+# (candidate, N, rate matching) of well-formed entries at the edges of K, E and N
+EDGE_CANDIDATES = [
+    (Candidate(0, 0, 1, 0, e=25), 32, RM_SHORTEN),  # K = E, N = 32 by selection
+    (Candidate(1, 0, 8, 1, e=32), 32, RM_REPEAT),  # K = E = N = 32
+    (Candidate(2, 0, 40, 2, e=64), 64, RM_REPEAT),  # K = E = N = 64 by selection
+    (Candidate(3, 0, 84, 3), 128, RM_SHORTEN),  # largest A at AL 1, K = E = 108
+    (Candidate(4, 2, 104, 0, n=128), 128, RM_REPEAT),  # explicit N = K = 128
+    (Candidate(8, 2, 140, 1, e=384), 512, RM_PUNCTURE),  # 4E = 3N, where the low-index pre-freezing bound changes
+    (Candidate(12, 2, 140, 2, e=383), 512, RM_PUNCTURE),
+    (Candidate(16, 2, 137, 3, e=368), 512, RM_PUNCTURE),  # 16K = 7E
+    (Candidate(20, 2, 138, 0, e=368), 512, RM_SHORTEN),
+    (Candidate(24, 1, 140, 1, e=164, n=512), 512, RM_SHORTEN),  # largest K, 348 positions shortened
+    (Candidate(26, 1, 59, 2, e=192), 256, RM_PUNCTURE),  # 4E = 3N
+    (Candidate(28, 1, 59, 3, e=191), 256, RM_PUNCTURE),
+    (Candidate(30, 0, 17, 0, e=96), 128, RM_PUNCTURE),  # 4E = 3N
+    (Candidate(31, 0, 17, 1, e=95), 128, RM_PUNCTURE),
+    (Candidate(32, 4, 8, 2), 256, RM_REPEAT),  # 8K = 2^8
+    (Candidate(48, 4, 9, 3), 512, RM_REPEAT),
+    (Candidate(64, 4, 8, 0, n=32), 32, RM_REPEAT),
+    (Candidate(80, 4, 40, 1, e=1728), 512, RM_REPEAT),  # E field at 108 x AL
+    (Candidate(112, 4, 20, 2), 512, RM_REPEAT),  # ends on the last CCE
+]
+# Entries that fail one attempt-level check at its limit. The wide values would pass if a field were cut to the
+# width of its legal range.
+EDGE_MALFORMED = [
+    Candidate(0, 0, 1, 0, e=24),  # E = K - 1 at the smallest K
+    Candidate(3, 0, 85, 1),  # resolved E = 108 = K - 1
+    Candidate(80, 4, 40, 2, e=1729),  # E one above 108 x AL
+    Candidate(8, 2, 140, 3, n=128),  # N below the largest K
+    Candidate(113, 4, 20, 0),  # one CCE past the bank
+    Candidate(32, 3, 40, 1, n=0x8000),
+    Candidate(32, 3, 40, 2, e=0x4000),
+    Candidate(32, 3, 40, 3, e=0x4000 | 864),
+    Candidate(32, 3, 0xFF, 0),
+]
+
+
+def edge_decode_jobs(listed):
+    """(job, job status) of the high ring: the entries of listed, and job-level failures at the limits of their
+    fields between the well-formed jobs."""
+    firsts = [cand for cand, _, _ in EDGE_CANDIDATES[:8]]
+    lasts = [cand for cand, _, _ in EDGE_CANDIDATES[8:]]
+    return [
+        (PdcchJob(0x3601, RNTIS, listed, 8, 36, SCRAMBLE), J.JOB_OK),
+        (PdcchJob(0x3602, RNTIS, firsts, 2, 36, SCRAMBLE, mode=0xF4), J.JOB_MALFORMED),
+        (PdcchJob(0x3603, RNTIS, firsts, 4, 36, SCRAMBLE), J.JOB_OK),
+        (PdcchJob(0x3604, RNTIS, firsts, 4, 36, SCRAMBLE, mode=0x0F), J.JOB_MALFORMED),
+        (PdcchJob(0x3605, RNTIS, firsts, 4, 36, SCRAMBLE, rnti_count=0x81), J.JOB_MALFORMED),
+        (PdcchJob(0x3606, RNTIS, firsts, 4, 36, SCRAMBLE, cand_count=0x41), J.JOB_MALFORMED),
+        (PbchJob(0x3607, first_cce=0, n_id_cell=5, l_max=0x48, slot=36), J.JOB_MALFORMED),
+        (PbchJob(0x3608, first_cce=0, n_id_cell=0x8000 | 1007, slot=36), J.JOB_MALFORMED),
+        (PdcchJob(0x3609, RNTIS, lasts, 2, 36, SCRAMBLE), J.JOB_OK),
+    ]
+
+
+# (A, E, N field, N) of UCI jobs at the switching points of N selection and rate matching
+EDGE_UCI = [
+    (13, 36, 0, 32),  # 8E = 9 x 2^5 and 16K < 9E
+    (12, 37, 0, 64),
+    (20, 72, 0, 64),  # 8E = 9 x 2^6
+    (20, 73, 0, 128),
+    (100, 288, 0, 256),  # 8E = 9 x 2^8
+    (100, 289, 0, 512),
+    (200, 576, 0, 512),  # 8E = 9 x 2^9
+    (200, 577, 0, 1024),
+    (312, 576, 0, 512),  # 16K = 9E - 16
+    (313, 576, 0, 1024),  # 16K = 9E
+    (21, 8192, 0, 256),  # 8K = 2^8
+    (22, 8192, 0, 512),
+    (53, 8192, 0, 512),  # 8K = 2^9
+    (54, 8192, 0, 1024),
+    (300, 768, 0, 1024),  # 4E = 3N
+    (300, 767, 0, 1024),
+    (325, 768, 0, 1024),  # 16K = 7E
+    (326, 768, 0, 1024),
+    (19, 768, 1024, 1024),  # PC bits with n_PC^wm under puncturing
+    (12, 42, 1024, 1024),  # fewest coded bits that puncture N = 1024
+    (12, 41, 1024, 1024),
+    (12, 8192, 1024, 1024),  # largest E and N with PC bits
+]
+
+
+def edge_low_jobs(rng):
+    """(job, job status) of low-ring descriptors that fail a job-level check at a limit, or need segmentation."""
+    zeros = np.zeros(64, dtype=np.int64)
+    return [
+        (UciJob(0x3701, random_payload(rng, 1012), e=1022), J.JOB_MALFORMED),  # E = K - 1 at the largest A
+        (UciJob(0x3702, random_payload(rng, 400), e=410), J.JOB_MALFORMED),  # E below K ahead of segmentation
+        (UciJob(0x3703, random_payload(rng, 22), e=40, n=32), J.JOB_MALFORMED),  # N one power of two below K
+        (UciJob(0x3704, random_payload(rng, 20), e=100, n=96), J.JOB_MALFORMED),
+        (UciJob(0x3705, random_payload(rng, 20), e=100, n=0x8000), J.JOB_MALFORMED),
+        (UciJob(0x3706, random_payload(rng, 20), e=0x4000 | 100), J.JOB_MALFORMED),
+        (UciJob(0x3707, zeros[:0], e=100), J.JOB_MALFORMED),  # A = 0
+        (UciJob(0x3708, zeros, e=100, a=0x8000 | 40), J.JOB_MALFORMED),
+        (UciJob(0x3709, random_payload(rng, 1012), e=0xFFFF), J.JOB_UNSUPPORTED),
+        (UciJob(0x370A, zeros[:40], e=100, mode=0), J.JOB_MALFORMED),
+        (UciJob(0x370B, zeros[:40], e=100, mode=0x54), J.JOB_MALFORMED),
+        (UciJob(0x370C, zeros[:40], e=100, mode=0x0F), J.JOB_MALFORMED),
+        (PbchJob(0x370D, first_cce=0, n_id_cell=5, slot=36), J.JOB_MALFORMED),  # PBCH in the low ring
+    ]
+
+
+async def post_low(env, job, label):
+    """Posts a descriptor that ends at once on the low ring."""
+    result_addr = env.result_slot(0)
+    job.result_addr = result_addr
+    read_addr = None
+    if isinstance(job, UciJob):
+        read_addr = env.place(job.pack_payload())
+        job.payload_addr = read_addr
+    raw = job.pack()
+    return await env.post_job(1, raw, label, result_addr, J.empty_job(raw, 1), read_addr)
+
+
+@cocotb.test()
+async def descriptor_edges(dut):
+    """Candidate entries and UCI jobs at the limits of K, E and N and at the switching points of N selection and
+    rate matching, each check of a descriptor field at its limit, and the queue going on after every failed job."""
+    env = await start_env(dut, seed=306)
+    rng = np.random.default_rng(306)
+    slot = SlotBuilder(rng)
+    listed = []
+    hits = {}
+    malformed_at = []
+    for c, (cand, n, mode) in enumerate(EDGE_CANDIDATES):
+        k, e, got_n = resolved(cand)
+        assert (got_n, select_rm_mode(e, k, got_n)) == (n, mode), f"{cand} resolves to N={got_n}"
+        hits[len(listed)] = random_payload(rng, cand.a)
+        place_dci(slot, cand, hits[len(listed)], RNTIS[c % 8])
+        listed.append(cand)
+        if c < len(EDGE_MALFORMED):
+            malformed_at.append(len(listed))
+            listed.append(EDGE_MALFORMED[c])
+    packet = slot.packet(36)
+    await env.send(packet)
+    bank = packet.bank()
+    config = J.Config()
+    await env.enable()
+
+    decode = []
+    for job, status in edge_decode_jobs(listed):
+        posted = await env.post_decode(job, bank, config, f"edge job 0x{job.tag:x}")
+        assert posted.expected.status == status, f"{posted.label}: model status {posted.expected.status}"
+        decode.append(posted)
+    statuses = [record.status for record in decode[0].expected.attempts]
+    assert all(statuses[i] == ATT["MALFORMED"] for i in malformed_at), f"model statuses {statuses}"
+    expect_hits(decode[0].expected, hits, decode[0].label)
+
+    # The low ring holds 31 jobs, so the jobs are run in groups.
+    uci = []
+    refused = []
+    low = edge_low_jobs(rng)
+    for c, (a, e, n, code_length) in enumerate(EDGE_UCI):
+        assert uci_code_length(a, e, n) == code_length, f"A={a} E={e} N={n}"
+        uci.append(await env.post_uci(0x3800 + c, random_payload(rng, a), e, n))
+        if c < len(low):
+            job, status = low[c]
+            posted = await post_low(env, job, f"low-ring edge 0x{job.tag:x}")
+            assert posted.expected.status == status, f"{posted.label}: model status {posted.expected.status}"
+            refused.append(posted)
+        if c % 8 == 7:
+            await run_jobs(env, [])
+    await run_jobs(env, decode + uci + refused)
+    # A UCI job retires while its packet may still be on the port.
+    await env.wait_status(REGS["STATUS_UCI_ACTIVE"], 0)
+    env.check_uci_stream(uci)
+
+    # one count per failed job, none per malformed entry
+    malformed = sum(job.expected.status == J.JOB_MALFORMED for job in env.jobs)
+    assert await env.read("ERR_COUNT_MALFORMED") == malformed
+    assert await env.read("ERR_COUNT_UNSUPPORTED") == 1
+    irq = await env.read("IRQ_STATUS")
+    assert irq & REGS["IRQ_MALFORMED"] and irq & REGS["IRQ_UNSUPPORTED"], f"IRQ_STATUS 0x{irq:x}"
+    env.finish()
+
+
 # PYTEST
 
 
-TESTS = ["pdcch_code_corners", "pdcch_rnti_counts", "llr_extremes", "pbch_patterns", "uci_corners"]
+TESTS = ["pdcch_code_corners", "pdcch_rnti_counts", "llr_extremes", "pbch_patterns", "uci_corners",
+         "descriptor_edges"]
 
 
 @pytest.mark.top
