@@ -116,7 +116,10 @@ Only the hardest units have a testbench of their own. The harness tops
        test covers every pairing of build port and swap port. Build pulses,
        and swap pulses, on both ports in one cycle must stop the simulator
        on the matching assertion. ``test_port_collision`` runs these two
-       cases on their own, and the regression run skips them.
+       cases on their own, and the regression run skips them. The limits of
+       K, E and N, both sides of 4E = 3N at each N from 64 to 1,024 and of
+       16K = 7E at 512 and 1,024, where the reference must also equal the
+       model.
      - 0xC0115, 0x5EED
    * - test_tree.py
      - kal_tree (L 8 and N 512, L 2 and N 64)
@@ -170,7 +173,11 @@ Only the hardest units have a testbench of their own. The harness tops
      - kal_enc_tb
      - Every CRC and PC case and rate-matching class, random jobs, back to
        back, a long stall, reset alone and mid-packet, abort, throughput.
-     - 1 to 9, 0x5C1
+       Both sides of each step of N selection, of 16K = 7E and of 4E = 3N
+       (where the pre-freezing bound changes), with and without PC bits. The
+       model's bits for these cases are checked against the py3gpp chain
+       without simulation.
+     - 1 to 10, 12, 0x5C1
 
 Top-level tests
 ---------------
@@ -404,6 +411,17 @@ equal ``nrBCH``.
        at each limit of A, E and N and at both segmentation thresholds,
        including segmentation found before the E and N checks.
      - 305
+   * - descriptor_edges
+     - Entries with K = E at N = 32, 64 and 128, K = N, both sides of 4E = 3N
+       and 16K = 7E at N = 512, of 4E = 3N at 128 and 256, and of 8K = 256,
+       E = K - 1, N below K = 164 and one CCE past the bank, at L = 8. UCI
+       jobs on both sides of every step of N selection and of 4E = 3N and
+       16K = 7E at N = 1,024. Job-level failures at the limits of MODE,
+       RNTI_COUNT, CAND_COUNT, L_MAX, N_ID_CELL, A, E and N, unknown modes on
+       both rings, PBCH on the low ring, and field values that would pass if
+       cut to the width of their range. The queue goes on after each, and
+       ERR_COUNT_MALFORMED counts jobs only.
+     - 306
 
 Host-side tests
 ~~~~~~~~~~~~~~~
