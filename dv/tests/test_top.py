@@ -464,7 +464,7 @@ async def corners(dut):
     config = J.Config()
     slot = SlotBuilder(rng)
 
-    # repetition at N=128 with half of the 16 CCEs erased, so half the copies are gone
+    # repetition at N=512 (E = 1,728, 3.375 copies) with every other one of the 16 CCEs erased
     repeat = Candidate(0, 4, 12, 0)
     place_dcis(rng, slot, [repeat], [RNTIS[0]], sigma=8.0)
     for cce in range(0, 16, 2):
