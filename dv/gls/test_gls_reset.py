@@ -309,7 +309,7 @@ def test_gls_reset():
                       f"{UNIT} reset netlist", simulator="icarus",
                       extra_env={"KAL_GLS_UNIT": UNIT, "KAL_GLS_NETLIST": str(netlist)})
 
-    # A replay of another seed runs nothing, and conftest.py fails it.
+    # A replay of another seed runs nothing, and conftest.py reports it skipped.
     if log is None:
         return
 

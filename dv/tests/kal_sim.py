@@ -49,8 +49,8 @@ for path in (TESTS_DIR, MODEL_DIR):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-# KAL_SEED replays one seed: every run of another seed is passed over, and conftest.py fails a test that has runs
-# but none of that seed.
+# KAL_SEED replays one seed. Every run of another seed is passed over, conftest.py reports a test that has runs but
+# none of that seed as skipped, and the session fails when no run at all had the seed.
 REPLAY_SEED = os.environ.get("KAL_SEED", "").strip()
 
 _built = {}
