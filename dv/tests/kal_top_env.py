@@ -82,9 +82,10 @@ class LiteManager:
 
     A window is one clock cycle, numbered by simulation time. A handshake in window k completes at the rising edge
     that ends it. A hold on a channel returns true for the windows in which it keeps a new address or data offer back,
-    or bready or rready low. A paused manager drives bready and rready low and offers nothing new. Once its offers
-    have been taken and no request it made is left in the block, it drives nothing at all, so another driver can use
-    the port.
+    or bready or rready low. A paused manager drives bready and rready low as soon as the pause is set and offers
+    nothing new. A response taken in the window that has not yet ended still completes at its rising edge, with its
+    ready low after it. Once its offers have been taken and no request it made is left in the block, the paused
+    manager drives nothing at all, so another driver can use the port.
     """
 
     LIMIT = 100  # problems kept
@@ -98,6 +99,7 @@ class LiteManager:
         self.hold = dict.fromkeys(("aw", "w", "ar", "b", "r"))
         self.offer = dict.fromkeys(("aw", "w", "ar"))
         self.stalled = {"b": None, "r": None}
+        self.closing = set()  # response channels whose handshake completes at the coming rising edge
         self.completed = []
         self.on_window = []  # called with the window in every cycle sampled out of reset
         self.on_response = []  # called with each access as its response is taken
@@ -142,21 +144,17 @@ class LiteManager:
         self._paused = value
         self.stalled = {"b": None, "r": None}
         if value:
-            cocotb.start_soon(self._stall())
+            # A handshake taken in this window is kept, because its caller may already have its response. _run lowers
+            # that ready after the edge.
+            closing = self.closing if not int(self.dut.clk.value) else set()
+            for channel in ("b", "r"):
+                if channel not in closing:
+                    self._drive(f"{channel}ready", 0, now=True)
         else:
             # another driver may have used the port, so every input is driven again
             self.driven.clear()
             self._refresh = True
         self.wake.set()
-
-    async def _stall(self):
-        # Lower the readies only after the rising edge, because _sample takes the handshakes of this window from the
-        # readies driven at its falling edge. A write made before the edge, even in the read-only phase or where a
-        # finished access resumes its caller, is applied together with the clock edge.
-        await RisingEdge(self.dut.clk)
-        if self._paused:
-            self._drive("bready", 0)
-            self._drive("rready", 0)
 
     # REQUESTS
 
@@ -268,6 +266,13 @@ class LiteManager:
                 completed, self.completed = self.completed, []
                 for access in completed:
                     access.done.set()
+            if self.closing:
+                # A pause set before this edge left the ready of the handshake high.
+                await RisingEdge(dut.clk)
+                if self._paused:
+                    for channel in self.closing:
+                        self._drive(f"{channel}ready", 0)
+                self.closing.clear()
 
     def _reset(self):
         """Drops the offers, and every access that the block had taken in part, because reset forgets them."""
@@ -333,6 +338,7 @@ class LiteManager:
             return
         head.response_window = k
         head.resp, head.rdata = value
+        self.closing.add(channel)
         queue.popleft()
         for hook in self.on_response:
             hook(head)

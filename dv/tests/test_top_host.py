@@ -5,7 +5,7 @@ from bisect import bisect_right
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import kal_sim
 from kal_model import job as J
@@ -379,6 +379,48 @@ async def quiet(env, cycles=4):
     return env.axil.now() + 2
 
 
+def readies(dut):
+    return int(dut.s_axil_bready.value), int(dut.s_axil_rready.value)
+
+
+async def hand_access(dut, address, data=None, limit=20):
+    """A write of data, or a read when data is None, driven on s_axil by hand at falling edges. Returns the response
+    and the read data."""
+
+    def port(name):
+        return getattr(dut, f"s_axil_{name}")
+
+    await FallingEdge(dut.clk)
+    if data is None:
+        port("araddr").value = address
+        port("arprot").value = 0
+        requests, response = {"ar"}, "r"
+    else:
+        port("awaddr").value = address
+        port("awprot").value = 0
+        port("wdata").value = data
+        port("wstrb").value = 0xF
+        requests, response = {"aw", "w"}, "b"
+    for channel in requests:
+        port(f"{channel}valid").value = 1
+    port(f"{response}ready").value = 1
+
+    for _ in range(limit):
+        await ReadOnly()
+        taken = {channel for channel in requests if int(port(f"{channel}ready").value)}
+        answer = None
+        if not requests and int(port(f"{response}valid").value):
+            answer = (int(port(f"{response}resp").value), int(port("rdata").value) if data is None else None)
+        await FallingEdge(dut.clk)
+        for channel in taken:
+            port(f"{channel}valid").value = 0
+        requests -= taken
+        if answer is not None:
+            port(f"{response}ready").value = 0
+            return answer
+    raise AssertionError(f"access by hand to 0x{address:03x} not answered in {limit} cycles")
+
+
 @cocotb.test()
 async def axil_handshakes(dut):
     """Reads and writes offered in the same cycle, write timing against o_irq, address and data channels in either
@@ -492,6 +534,59 @@ async def axil_handshakes(dut):
                                                     f"0x{access.rdata:x}, expected 0x{visible[-1]:x}")
     await env.write_reg("IRQ_ENABLE", IRQ_ALL)
     await env.expect_reg("IRQ_STATUS", IRQ["ABORT_DONE"], "after the mix")
+
+    # PAUSE JUST AFTER AN EDGE, THEN ACCESSES BY HAND
+    await quiet(env)
+    env.expect(readies(dut) == (1, 1), f"readies {readies(dut)} before the pause, so the check below proves nothing")
+    await RisingEdge(dut.clk)
+    manager.pause = True
+    await ReadOnly()
+    env.expect(readies(dut) == (0, 0), f"readies {readies(dut)} in the cycle the pause was set")
+    value = rng.randrange(1, 1 << 16)
+    bresp, _ = await hand_access(dut, OFFSET["METRIC_THR"], value)
+    rresp, got = await hand_access(dut, OFFSET["METRIC_THR"])
+    manager.pause = False
+    env.expect(bresp == 0 and rresp == 0 and got == value,
+               f"accesses by hand: write response {bresp}, read response {rresp} and data 0x{got:x} after 0x{value:x}")
+    await env.expect_reg("METRIC_THR", value, "after the accesses by hand")
+
+    # READ RESPONSE OWED OVER A PAUSE
+    # The response must stay held while paused and be taken once after the release.
+    await quiet(env)
+    manager.hold["r"] = lambda k: True
+    read = manager.read_access(OFFSET["METRIC_THR"])
+    while read.address_window is None:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 2)
+    manager.pause = True
+    manager.hold["r"] = None
+    await ReadOnly()
+    env.expect(readies(dut) == (0, 0) and int(dut.s_axil_rvalid.value) == 1,
+               f"readies {readies(dut)} and rvalid {int(dut.s_axil_rvalid.value)} with a read response owed")
+    await ClockCycles(dut.clk, 4)
+    env.expect(read.response_window is None and int(dut.s_axil_rvalid.value) == 1,
+               f"owed read response taken in cycle {read.response_window} while paused")
+    manager.pause = False
+    await manager.finish(read)
+    env.expect(read.rdata == value, f"owed read returned 0x{read.rdata:x}, expected 0x{value:x}")
+
+    # PAUSE SET WHERE A RESPONSE RESUMES ITS CALLER
+    # The handshake was taken in the current window, so it completes at the coming edge and rvalid then falls.
+    read = await manager.finish(manager.read_access(OFFSET["METRIC_THR"]))
+    before_edge = int(dut.clk.value) == 0
+    manager.pause = True
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    env.expect(before_edge and readies(dut) == (0, 0),
+               f"readies {readies(dut)} after the edge of a response taken before the pause, set before the edge: "
+               f"{before_edge}")
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    env.expect(int(dut.s_axil_rvalid.value) == 0, "rvalid still high after the response taken before the pause")
+    await FallingEdge(dut.clk)
+    manager.pause = False
+    env.expect(read.rdata == value, f"read before the pause returned 0x{read.rdata:x}, expected 0x{value:x}")
+    await env.expect_reg("METRIC_THR", value, "after the pauses")
     env.finish()
 
 
