@@ -27,8 +27,10 @@ Every seed runs in its own folder ``run/<module>.<filter>/seed_<seed>/`` of
 its build, which holds its log ``sim_<seed>.log``, its results and its
 coverage data. A failing run names the seed, the failing cocotb tests, the log
 and a replay command. ``KAL_SEED=<seed> python -m pytest '<node>'``, run from
-the repository root, runs that node on the one seed, and the test fails when
-the seed is none of its own.
+the repository root, runs that node on the one seed. A replay can also name a
+whole file or folder. A node whose runs are all of other seeds is then
+reported as skipped, with its own seeds in the reason, and pytest fails when
+no run of the session had the seed.
 
 Reference model and peers
 -------------------------
@@ -416,6 +418,9 @@ cycle, so a test can offer a read and a write in the same cycle, present the
 address and data of a write in either order, set any write strobes, and hold
 ``bready`` or ``rready`` low. A paused manager holds ``bready`` and ``rready``
 low and drives nothing else, so a test can drive the port by hand meanwhile.
+The readies fall as soon as the pause is set. The one exception is a response
+that the manager took in the cycle the pause is set, which still completes at
+the rising edge that ends that cycle.
 Every access puts random values in address bits 1:0 and in ``awprot`` and
 ``arprot``, and every response must be OKAY. A held response must not change,
 and every read of IRQ_STATUS checks ``o_irq`` in the cycle of its address
@@ -443,7 +448,11 @@ in the test, and results come from the job model.
        read offered from one cycle before to three cycles after a write. Four
        writes under a held ``bready``, eight reads under a held ``rready``,
        and 160 random accesses with both responses held at random, each read
-       checked against the newest write that had taken effect.
+       checked against the newest write that had taken effect. A pause set
+       just after an edge, with both readies low before the next edge, and a
+       write and a read driven by hand during it. A read response owed over a
+       pause, taken once after it, and a pause set in the cycle a response was
+       taken, with ``rvalid`` low after that edge.
      - 302
    * - irq_causes
      - MALFORMED, STALE_SLOT, UNSUPPORTED, OVERFLOW and ABORT_DONE with the

@@ -275,10 +275,5 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   kal_dec that flop sees 0.34 ns of insertion delay at the fast corner, against 0.29 to 0.40 ns over all its flops.
   kal_sort's former miss of 0.02 ns after global routing, on a path that shared two hold-repair delay cells with a long
   path from `i_ext_metric[183]`, has not been laid out again under the new budget.
-- test_list.py has one pytest node per configuration and seed, so a replay by `KAL_SEED` over the whole file fails
-  the nodes of the other seeds. The replay command that a failure prints names its own node.
-- The top-level register manager lowers `bready` and `rready` one clock edge after a pause is set. A test that pauses
-  it just after an edge and drives the port by hand at once would see them high for one more cycle. The present
-  callers wait three cycles.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
   has been run on kal_dec and kal_jobq only.
