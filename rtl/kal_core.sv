@@ -217,10 +217,17 @@ module kal_core
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) o_done |-> o_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) o_chan_rd |-> !o_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) o_trace_valid |-> !o_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) o_idle && !o_done && !i_start |=> $stable(o_result));
+  assert property (@(posedge clk) disable iff (!rst_n) o_done |-> o_idle)
+  else $error("done while an attempt runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_chan_rd |-> !o_idle)
+  else $error("channel read while idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_trace_valid |-> !o_idle)
+  else $error("trace while idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_idle && !o_done && !i_start |=> $stable(o_result))
+  else $error("result changed while idle");
 `endif
 
 endmodule

@@ -140,7 +140,7 @@ module kal_dec
   core_result_t result_r;
   logic init_r;
 
-  // walk
+  // WALK
   logic walk_r;
   tree_op_t seq_op_r;
   logic wait_r;
@@ -157,7 +157,7 @@ module kal_dec
   logic [2:0] tbl_trail_r;
   logic tbl_last_r;
 
-  // leaf update
+  // LEAF UPDATE
   logic upd_pending_r;
   logic [PHASE_W-1:0] upd_timer_r;
   logic upd_frozen_r;
@@ -170,7 +170,7 @@ module kal_dec
   logic last_status_r;
   logic final_expected_r;
 
-  // op issue
+  // OP ISSUE
   logic op_valid_r;
   tree_op_t op_r;
 
@@ -327,7 +327,7 @@ module kal_dec
   // LEAF UPDATE
   logic upd_fire;
 
-  // A leaf update never meets the end of the attempt, so the leaf count and the trace stop exactly at the stopping leaf.
+  // A leaf update never meets the end of the attempt, so the leaf count and the trace stop at the stopping leaf.
   assign upd_fire = running && upd_pending_r && (upd_timer_r == '0) && !end_now;
 
   assign o_leaf_valid = upd_fire;
@@ -652,31 +652,67 @@ module kal_dec
     else $fatal(1, "kal_dec: watchdog bound at N=512");
   end
 
-  // attempt handshake
-  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) o_done |-> busy_r);
-  assert property (@(posedge clk) disable iff (!rst_n) o_done |=> !o_done);
-  assert property (@(posedge clk) disable iff (!rst_n) i_start && o_idle |-> i_att.log2_n >= LOG_N_W'(LOG_N_MIN) && i_att.log2_n <= LOG_N_W'(LOG_N_MAX));
-  assert property (@(posedge clk) disable iff (!rst_n) !(running && watchdog_now));
-  assert property (@(posedge clk) disable iff (!rst_n) abort_age_r <= 5'd16);
+  // ATTEMPT HANDSHAKE
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_idle)
+  else $error("start while an attempt runs");
 
-  // op issue
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.stage > STAGE_W'(STAGE_LEAF) && o_op.stage <= att_r.log2_n);
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.chunk <= last_chunk(o_op.stage));
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.from_chan == (o_op.stage == att_r.log2_n));
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid && o_op.beta_zero |-> o_op.is_g);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      o_op_valid && o_leaf_valid |-> o_leaf_frozen && o_op.beta_zero && o_op_wr_stage == o_leaf_store_stage);
+  assert property (@(posedge clk) disable iff (!rst_n) o_done |-> busy_r)
+  else $error("done without an attempt");
 
-  // leaf loop
+  assert property (@(posedge clk) disable iff (!rst_n) o_done |=> !o_done)
+  else $error("done held for two cycles");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_leaf_beta_r |-> o_op_valid && o_op.is_g && !o_op.beta_zero && o_op.stage == STAGE_LAST_OP);
-  assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> i_tree_leaf_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) o_sort_valid |-> i_eval_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) o_leaf_valid && !o_leaf_frozen |-> i_sort_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> !upd_pending_r);
-  assert property (@(posedge clk) disable iff (!rst_n) running && wait_r && phase_r != PHASE_PRE_OP |-> phase_r <= RESUME_LIST);
-  assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> tbl_frozen_r == (tbl_bits_r == '1));
+      i_start && o_idle |-> i_att.log2_n >= LOG_N_W'(LOG_N_MIN) && i_att.log2_n <= LOG_N_W'(LOG_N_MAX))
+  else $error("attempt with log2 N of %0d", i_att.log2_n);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(running && watchdog_now))
+  else $error("attempt reached its cycle bound");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_age_r <= 5'd16)
+  else $error("abort not honoured within 16 cycles");
+
+  // OP ISSUE
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_op_valid |-> o_op.stage > STAGE_W'(STAGE_LEAF) && o_op.stage <= att_r.log2_n)
+  else $error("op at stage %0d", o_op.stage);
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.chunk <= last_chunk(o_op.stage))
+  else $error("op chunk %0d beyond stage %0d", o_op.chunk, o_op.stage);
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.from_chan == (o_op.stage == att_r.log2_n))
+  else $error("channel flag differs from the root stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid && o_op.beta_zero |-> o_op.is_g)
+  else $error("zero partial sums on an f op");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_op_valid && o_leaf_valid |-> o_leaf_frozen && o_op.beta_zero && o_op_wr_stage == o_leaf_store_stage)
+  else $error("op beside a leaf update other than the g of a frozen leaf");
+
+  // LEAF LOOP
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_leaf_beta_r |-> o_op_valid && o_op.is_g && !o_op.beta_zero && o_op.stage == STAGE_LAST_OP)
+  else $error("leaf codewords bypassed into an op other than g at stage 3");
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> i_tree_leaf_valid)
+  else $error("leaf phase without leaf LLRs");
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_sort_valid |-> i_eval_valid)
+  else $error("sort strobe without leaf metrics");
+
+  assert property (@(posedge clk) disable iff (!rst_n) o_leaf_valid && !o_leaf_frozen |-> i_sort_valid)
+  else $error("leaf update without survivors");
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> !upd_pending_r)
+  else $error("leaf LLRs while the previous leaf update is pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && wait_r && phase_r != PHASE_PRE_OP |-> phase_r <= RESUME_LIST)
+  else $error("leaf phase %0d past the resume point", phase_r);
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> tbl_frozen_r == (tbl_bits_r == '1))
+  else $error("leaf class disagrees with the frozen bits of leaf %0d", leaf_r);
 `endif
 
 endmodule

@@ -54,9 +54,9 @@ module kal_psum
     logic [L-1:0][WIDTH-1:0] wr_data;
     logic [L-1:0][ROW_W-1:0] rd_addr;
     // The top stage is never the left input of a combine, so its read data goes unused there.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // verilator lint_off UNUSEDSIGNAL
     logic [L-1:0][WIDTH-1:0] rd_data;  // parent's left codeword
-    /* verilator lint_on UNUSEDSIGNAL */
+    // verilator lint_on UNUSEDSIGNAL
     logic [L-1:0][WIDTH-1:0] words;
     logic [L-1:0][WIDTH-1:0] code;  // leaf codeword combined up to this stage
 
@@ -201,7 +201,8 @@ module kal_psum
   else $error("information bits on a frozen leaf");
 
   for (genvar s = 0; s < LEAF_BITS; s++) begin : g_check_slot
-    assert property (@(posedge clk) disable iff (!rst_n) i_leaf_valid && i_info_valid[s] |-> i_info_pos[s] < K_W'(K_LIVE))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      i_leaf_valid && i_info_valid[s] |-> i_info_pos[s] < K_W'(K_LIVE))
     else $error("decided bit index out of range");
   end
 `endif

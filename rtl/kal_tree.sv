@@ -216,26 +216,31 @@ module kal_tree
   end
 
   a_op_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> op_legal);
+  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid |-> op_legal)
+  else $error("op stage %0d or chunk %0d out of range", i_op.stage, i_op.chunk);
 
   a_ptr_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid && !i_op.from_chan |-> ptr_legal);
+  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid && !i_op.from_chan |-> ptr_legal)
+  else $error("pointer at stage %0d names no row", i_op.stage);
 
   a_ptr_own_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_op_valid && !i_op.from_chan && wr_valid_r && wr_stage_r == i_op.stage |-> ptr_own);
+      i_op_valid && !i_op.from_chan && wr_valid_r && wr_stage_r == i_op.stage |-> ptr_own)
+  else $error("op reads stage %0d, written in the cycle before, through another path's row", i_op.stage);
 
   a_leaf_after_stage3 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      i_op_valid && i_op.stage == STAGE_W'(STAGE_LOW) |=> o_leaf_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) i_op_valid && i_op.stage == STAGE_W'(STAGE_LOW) |=> o_leaf_valid)
+  else $error("op at stage 3 without leaf LLRs");
 
   a_leaf_only_after_stage3 :
   assert property (@(posedge clk) disable iff (!rst_n) o_leaf_valid |-> $past(
       i_op_valid && i_op.stage == STAGE_W'(STAGE_LOW)
-  ));
+  ))
+  else $error("leaf LLRs without an op at stage 3");
 
   a_leaf_known :
-  assert property (@(posedge clk) disable iff (!rst_n) o_leaf_valid |-> !$isunknown(o_leaf_llr));
+  assert property (@(posedge clk) disable iff (!rst_n) o_leaf_valid |-> !$isunknown(o_leaf_llr))
+  else $error("unknown leaf LLRs");
 `endif
 
 endmodule
