@@ -632,12 +632,15 @@ module kal_dec
 `ifndef SYNTHESIS
   logic [4:0] abort_age_r;
   logic       busy_r;
+  logic [1:0] abort_end_r;  // an abort ended the attempt one or two cycles ago
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_age_r <= '0;
       busy_r <= 1'b0;
+      abort_end_r <= '0;
     end else begin
+      abort_end_r <= {abort_end_r[0], running && abort_r};
       if (o_done) busy_r <= 1'b0;
       if (i_start && o_idle) busy_r <= 1'b1;
       if (!running) abort_age_r <= '0;
@@ -672,6 +675,21 @@ module kal_dec
   assert property (@(posedge clk) disable iff (!rst_n) abort_age_r <= 5'd16)
   else $error("abort not honoured within 16 cycles");
 
+  // ATTEMPT END
+  // kal_list reports every leaf it has taken, so a report is dropped only when an abort ended the attempt before it
+  // arrived. The stop of an earlier leaf blocks the next leaf update, and no leaf follows the last one.
+  assert property (@(posedge clk) disable iff (!rst_n) i_status_valid |-> $past(o_leaf_valid, 2))
+  else $error("leaf status without a leaf update two cycles before");
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_status_valid && !running |-> abort_end_r[0])
+  else $error("leaf status dropped after an end other than an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_final_valid |-> $past(o_leaf_valid && o_leaf_last, 3))
+  else $error("final result without a last leaf update three cycles before");
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_final_valid && !final_expected_r |-> abort_end_r != '0)
+  else $error("final result dropped without an abort");
+
   // OP ISSUE
   assert property (@(posedge clk) disable iff (!rst_n)
       o_op_valid |-> o_op.stage > STAGE_W'(STAGE_LEAF) && o_op.stage <= att_r.log2_n)
@@ -703,6 +721,11 @@ module kal_dec
 
   assert property (@(posedge clk) disable iff (!rst_n) o_leaf_valid && !o_leaf_frozen |-> i_sort_valid)
   else $error("leaf update without survivors");
+
+  // Survivors that arrive in the flush cycle belong to a leaf that the end of the attempt dropped.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_sort_valid |-> running && upd_pending_r && !upd_frozen_r && upd_timer_r == '0 || o_sort_flush)
+  else $error("survivors with no pending leaf update");
 
   assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> !upd_pending_r)
   else $error("leaf LLRs while the previous leaf update is pending");
