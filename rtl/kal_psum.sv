@@ -205,6 +205,28 @@ module kal_psum
       i_leaf_valid && i_info_valid[s] |-> i_info_pos[s] < K_W'(K_LIVE))
     else $error("decided bit index out of range");
   end
+
+  // A beta read registers the rows and pointers as they are before the clock edge, so a read beside a store or an
+  // init would return the old partial sums.
+  assert property (@(posedge clk) disable iff (!rst_n) i_beta_rd |-> !i_leaf_valid && !i_init)
+  else $error("beta read in a leaf store or init cycle");
+
+  // Pointer ranges of a reduced list, which the row addresses truncate
+  if (ROW_W < PATH_W) begin : g_check_row
+    for (genvar l = 0; l < L; l++) begin : g_path
+      assert property (@(posedge clk) disable iff (!rst_n) i_leaf_valid |-> int'(i_leaf_parent[l]) < L)
+      else $error("parent %0d of path %0d is not a row", i_leaf_parent[l], l);
+
+      for (genvar t = STAGE_LEAF; t <= STAGE_TOP; t++) begin : g_stage
+        assert property (@(posedge clk) disable iff (!rst_n) i_leaf_valid |-> int'(i_leaf_ptr[l][t-STAGE_LEAF]) < L)
+        else $error("parent pointer of path %0d at stage %0d is not a row", l, t);
+
+        assert property (@(posedge clk) disable iff (!rst_n)
+          i_beta_rd && i_beta_stage == STAGE_W'(t) |-> int'(i_ptr[l][t-STAGE_LEAF]) < L)
+        else $error("beta read pointer of path %0d at stage %0d is not a row", l, t);
+      end
+    end
+  end
 `endif
 
 endmodule
