@@ -308,6 +308,10 @@ module kal_sort
     else $error("metrics of path %0d spread beyond one leaf metric", l);
   end
 
+  // A list code of 0 would keep one path, and one above log2 L would leave the list short of its size.
+  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> i_list_log2 != '0 && (1 << i_list_log2) <= L)
+  else $error("list size %0d outside 2 to %0d", 1 << i_list_log2, L);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       (i_valid && !i_flush) ##1 !i_flush [* SORT_LATENCY - 1] |=> o_valid)
   else $error("leaf lost in the sorter");
