@@ -490,9 +490,15 @@ module kal_list
   assert property (@(posedge clk) disable iff (!rst_n) (active_r & (active_r + L_MAX'(1))) == '0)
   else $error("active mask is not a thermometer");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    i_init |-> i_att.log2_n <= LOG_N_W'(LOG_N_MAX) && i_att.k <= K_W'(K_LIVE) && i_att.a <= i_att.k)
-  else $error("attempt exceeds the list manager's code size");
+  // Attempt sizes
+  assert property (@(posedge clk) disable iff (!rst_n) i_init |-> i_att.log2_n <= LOG_N_W'(LOG_N_MAX))
+  else $error("attempt log2 N of %0d above the build's %0d", i_att.log2_n, LOG_N_MAX);
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_init |-> i_att.k <= K_W'(K_LIVE))
+  else $error("attempt K of %0d above the %0d decided bits of a path", i_att.k, K_LIVE);
+
+  assert property (@(posedge clk) disable iff (!rst_n) i_init |-> i_att.a <= i_att.k)
+  else $error("attempt A of %0d above its K of %0d", i_att.a, i_att.k);
 
   assert property (@(posedge clk) disable iff (!rst_n) i_init |=> active_r[0])
   else $error("no active path after init");
