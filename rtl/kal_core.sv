@@ -228,6 +228,25 @@ module kal_core
 
   assert property (@(posedge clk) disable iff (!rst_n) o_idle && !o_done && !i_start |=> $stable(o_result))
   else $error("result changed while idle");
+
+  // Information bits of the attempt
+  logic [K_W:0] info_seen_r;
+  logic [K_W:0] info_total;
+
+  always_comb begin
+    info_total = info_seen_r;
+    for (int i = 0; i < LEAF_BITS; i++) begin
+      if (leaf_update && !leaf_frozen && !leaf_frozen_bits[i]) info_total += (K_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || list_init) info_seen_r <= '0;
+    else info_seen_r <= info_total;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_update && leaf_last |-> info_total == (K_W + 1)'(att.k))
+  else $error("%0d information bits in the tables of an attempt with K of %0d", info_total, att.k);
 `endif
 
 endmodule

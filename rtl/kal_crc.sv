@@ -248,6 +248,10 @@ module kal_crc
   assert property (@(posedge clk) disable iff (!rst_n) i_init |-> !i_update)
   else $error("survivors in the init cycle");
 
+  // Past K_MAX_DL the lookahead fetches chain index 0. kal_list, which holds K, checks the count against it.
+  assert property (@(posedge clk) disable iff (!rst_n) i_update |-> int'(info_count_r) + int'(info_new) <= K_MAX_DL)
+  else $error("information bit %0d beyond the chain index table", int'(info_count_r) + int'(info_new));
+
   for (genvar l = 0; l < L_MAX; l++) begin : g_check_path
     assert property (@(posedge clk) disable iff (!rst_n) !failed_r[l] |-> unmasked_ok_r[l])
     else $error("unmasked mismatch without the failed flag");

@@ -500,6 +500,18 @@ module kal_list
   assert property (@(posedge clk) disable iff (!rst_n) i_init |-> i_att.a <= i_att.k)
   else $error("attempt A of %0d above its K of %0d", i_att.a, i_att.k);
 
+  // Information bits of the attempt
+  logic [K_W:0] info_seen_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_init) info_seen_r <= '0;
+    else if (leaf_update) info_seen_r <= info_seen_r + (K_W + 1)'(info_count);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    leaf_update |-> info_seen_r + (K_W + 1)'(info_count) <= (K_W + 1)'(i_att.k))
+  else $error("%0d information bits in an attempt with K of %0d", info_seen_r + (K_W + 1)'(info_count), i_att.k);
+
   assert property (@(posedge clk) disable iff (!rst_n) i_init |=> active_r[0])
   else $error("no active path after init");
 
