@@ -102,4 +102,28 @@ module kal_tree_row
     end
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A write at stage 2 carries the leaf LLRs, which no row stores.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_wr_valid |-> i_wr_stage >= STAGE_W'(STAGE_LEAF) && i_wr_stage < STAGE_W'(LOG_N_MAX))
+  else $error("row write at stage %0d", i_wr_stage);
+
+  for (genvar k = 0; k < STORED; k++) begin : g_check_stage
+    localparam int unsigned STAGE = STAGE_LOW + k;
+    localparam int unsigned ENTRIES = (1 << STAGE) > LANES ? (1 << STAGE) / LANES : 1;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_wr_valid && i_wr_stage == STAGE_W'(STAGE) |-> int'(i_wr_chunk) < ENTRIES)
+    else $error("row write at stage %0d, chunk %0d beyond its %0d entries", STAGE, i_wr_chunk, ENTRIES);
+
+    // The row has no read enable, and kal_tree writes the result of every op in the cycle after its read, so a read
+    // is checked only when a write follows it. Each read pairs entry j with entry j + ENTRIES / 2.
+    if (ENTRIES > 1) begin : g_wide
+      assert property (@(posedge clk) disable iff (!rst_n) rd_hit[k] && int'(i_rd_chunk) >= ENTRIES / 2 |=> !i_wr_valid)
+      else $error("row read at stage %0d past its first half", STAGE);
+    end
+  end
+`endif
+
 endmodule
