@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 import numpy as np
 import pytest
@@ -6,7 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import kal_sim
 from kal_model import job as J
-from kal_model.job import Candidate, PbchJob, PdcchJob
+from kal_model.job import Candidate, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from kal_rings_env import RingsEnv
 from kal_top_env import CLOCK_NS, REGS
@@ -605,10 +607,391 @@ async def expiry_meets_match(dut):
     env.finish()
 
 
+# ABORT
+
+
+def abort_candidates():
+    """Decodes, an ALL_ZERO, a malformed, a duplicate and a noise candidate on 16 CCEs (CCEs 14 and 15 zero)."""
+    return [Candidate(0, 1, 40, 0), Candidate(14, 1, 30, 1), Candidate(2, 0, 20, 2, n=64), Candidate(0, 5, 40),
+            Candidate(0, 1, 40, 0), Candidate(4, 1, 40, 3), Candidate(8, 1, 24, 1), Candidate(10, 1, 40, 2)]
+
+
+def abort_packet(rng, number):
+    slot = SlotBuilder(rng, cces=16)
+    cands = abort_candidates()
+    for c in (0, 2, 5, 7):
+        slot.dci(cands[c], random_payload(rng, cands[c].a), RNTIS[c % 4], SCRAMBLE[cands[c].scramble], sigma=4.0)
+    slot.zero(14, 2)
+    return slot.packet(number, beats=16 * 108 // 8)
+
+
+async def abort_complete(env, label, timeout=4000):
+    """Polls CTRL until the abort completes. ENABLE must read 1 while ABORTING is 1."""
+    start = env.cycle
+    while True:
+        # ABORTING clears together with ENABLE, so it can only still be set after a read of ENABLE 1
+        ctrl = await env.read("CTRL")
+        status = await env.read("STATUS")
+        if status & REGS["STATUS_ABORTING"]:
+            env.expect(ctrl & REGS["CTRL_ENABLE"], f"{label}: ENABLE reads 0 while ABORTING")
+        elif not ctrl & REGS["CTRL_ENABLE"]:
+            return env.cycle
+        if env.cycle - start > timeout:
+            raise env.failure(f"{label}: the abort did not complete in {timeout} cycles")
+
+
+@cocotb.test()
+async def abort_meets_decode(dut):
+    """CTRL.ABORT at random points of a PDCCH job, from its candidate-list read to its result write, and once with
+    the result's write response held. A job aborted in decode ends ABORTED with a stop the specification allows. A
+    job whose result write has begun keeps status OK and its whole record. The empty job behind it is fetched once
+    the first job's status is final. If that happened before the abort it ends with the abort, ABORTED if its
+    descriptor read was still in flight, and otherwise it stays in the ring until ENABLE is set again."""
+    env = await start_meet(dut, seed=407)
+    rng = np.random.default_rng(407)
+    config = J.Config()
+    packet = abort_packet(rng, 30)
+    bank = packet.bank()
+    cands = abort_candidates()
+    await env.send(packet)
+    await env.enable()
+
+    # CALIBRATION RUN WITHOUT ABORT
+    full_job = await env.post_decode(PdcchJob(0x4700, RNTIS[:4], cands, 2, 30, SCRAMBLE), bank, config, "no abort")
+    await env.wait_consumer(0, 1, poll=16)
+    full = J.outcomes(full_job.raw, full_job.cand_raw, bank, config)
+    statuses = [a.status for a in full_job.expected.attempts]
+    env.expect(statuses.count(J.ATT["HIT"]) >= 3 and J.ATT["DUPLICATE"] in statuses and J.ATT["ALL_ZERO"] in statuses,
+               f"model statuses {statuses} lack the hits, duplicate and ALL_ZERO the case needs")
+    length = env.result_cycle(full_job, full_job.posted) - env.first_read(full_job.read_addr, 8, full_job.posted)
+    cocotb.log.info(f"job of {len(cands)} candidates: candidate list read to result write in {length} cycles")
+
+    draw = random.Random(407)
+    delays = [0] + sorted(draw.randrange(length) for _ in range(4)) + [length - 2, length + 2, "held"]
+    retired = 1
+    for trial, delay in enumerate(delays):
+        label = f"abort {delay} cycles into the job"
+        job = await env.post_decode(PdcchJob(0x4710 + trial, RNTIS[:4], cands, 2, 30, SCRAMBLE), bank, config,
+                                    label, publish=False)
+        behind = await env.run_empty(0, 0x4750 + trial, 0, publish=False)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        marks = len(env.addresses)
+        if delay == "held":
+            env.ram.write_if.b_channel.pause = True
+        await env.publish_jobs(0)
+        if delay == "held":
+            while env.result_cycle(job, job.posted) is None:
+                await ClockCycles(dut.clk, 4)
+            await ClockCycles(dut.clk, 20)
+            abort = await env.axil.finish(env.axil.write_access(REGS["CTRL"], 3))
+            await ClockCycles(dut.clk, 20)
+            status = await env.read("STATUS")
+            env.expect(status & REGS["STATUS_ABORTING"], f"{label}: STATUS 0x{status:x} while the write is held")
+            env.ram.write_if.b_channel.pause = False
+        else:
+            await env.wait_read(job.read_addr, 8, after=job.posted)
+            abort = await env.axil.finish(env.axil.write_access(REGS["CTRL"], 3, at=window() + delay))
+        complete = await abort_complete(env, label)
+        met = abort.accepted + 1
+
+        # the job behind, fetched before the abort or left in the ring
+        behind_reads = [k for k, _, channel, address, _ in env.addresses[marks:]
+                        if channel == "ar" and address == behind.desc_addr]
+        held = bool(behind_reads) and behind_reads[0] <= met + 1
+        env.expect(held or not behind_reads, f"{label}: the job behind was fetched in cycle {behind_reads[:1]}, "
+                                             f"after the abort met cycle {met}")
+        retired += 1 + held
+        await env.expect_reg("HIGH_CONSUMER", retired % 16, f"{label}: abort complete")
+        if held:
+            descriptor_end = min(k for k in env.read_ends if k > behind_reads[0])
+            behind_status = env.read_result(behind.result_addr)[4]
+            cocotb.log.info(f"{label}: job behind fetched in cycle {behind_reads[0]}, descriptor read ended "
+                            f"{descriptor_end}, status {behind_status}")
+            if met < descriptor_end or behind_status == J.JOB_ABORTED:
+                env.expect(met <= descriptor_end + 8, f"{label}: the job behind ended ABORTED, but its status was "
+                                                      f"final {met - descriptor_end} cycles before the abort")
+                behind.expected = J.all_skipped(behind.raw, J.JOB_ABORTED)
+
+        # the record against the stop it shows
+        list_read = min(k for k, _, channel, address, _ in env.addresses
+                        if channel == "ar" and address == job.read_addr)
+        list_end = min(k for k in env.read_ends if k > list_read)
+        result_start = min(k for k, _, channel, address, _ in env.addresses
+                           if channel == "aw" and job.result_addr <= address < job.result_addr + 64)
+        got = env.read_result(job.result_addr)
+        stop = J.infer_stop(got, J.JOB_ABORTED)
+        kept = stop.first_skipped == len(cands) and stop.aborted is None
+        cocotb.log.info(f"{label}: abort met cycle {met}, list read ended {list_end}, result began {result_start}, "
+                        f"job status {got[4]}, first skipped {stop.first_skipped}, aborted {stop.aborted}")
+        if kept:
+            env.expect(got[4] == J.JOB_OK, f"{label}: every attempt kept its outcome, but the job status is {got[4]}")
+        else:
+            env.expect(J.legal_stop(full, stop), f"{label}: stop {stop} is not one the specification allows")
+            job.expected = J.decode_job(job.raw, job.cand_raw, bank, config, stop=stop, full=full)
+        if met < list_end:
+            env.expect(stop.first_skipped == 0, f"{label}: abort before the list read ended, yet attempts ran")
+        if met > result_start:
+            env.expect(kept, f"{label}: abort after the result write began, yet the record shows a stop")
+
+        irq = await env.read("IRQ_STATUS")
+        want = REGS["IRQ_ABORT_DONE"] | REGS["IRQ_DONE_HIGH"]
+        env.expect(irq == want, f"{label}: IRQ_STATUS 0x{irq:x}, expected 0x{want:x}")
+        await ClockCycles(dut.clk, 40)
+        late = env.writes_after(complete)
+        env.expect(not late, f"{label}: memory writes after the abort completed: {late[:3]}")
+        env.expect(held or env.fetched(behind, behind.posted) is None,
+                   f"{label}: the job behind was fetched before ENABLE was set again")
+        await env.enable()
+        retired += 1 - held
+        await env.wait_consumer(0, retired % 16, poll=16)
+    await env.expect_reg("ERR_COUNT_DEADLINE", 0, "end")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
+@cocotb.test()
+async def abort_meets_read(dut):
+    """CTRL.ABORT while a descriptor read, a candidate-list read or a UCI payload read is held in flight. A
+    malformed descriptor still ends MALFORMED, any other job ends ABORTED with every attempt SKIPPED and reads
+    nothing more, and a list or payload read runs to its last beat first."""
+    env = await start_meet(dut, seed=408)
+    rng = np.random.default_rng(408)
+    config = J.Config()
+    await env.enable()
+    many = [Candidate(8 * (c % 3), 3, 40, c % 4) for c in range(40)]
+    cases = [
+        ("PDCCH descriptor", 0, lambda tag: PdcchJob(tag, RNTIS[:2], SHORT_CANDS, 2, 3, SCRAMBLE), J.JOB_ABORTED),
+        ("PBCH descriptor", 0, lambda tag: PbchJob(tag, 0, 7, slot=3), J.JOB_ABORTED),
+        ("empty PDCCH descriptor", 0, lambda tag: PdcchJob(tag, RNTIS[:2], [], 2, 3, SCRAMBLE), J.JOB_ABORTED),
+        ("malformed PDCCH descriptor", 0, lambda tag: PdcchJob(tag, RNTIS[:2], SHORT_CANDS, 2, 3, SCRAMBLE,
+                                                               rnti_count=9), J.JOB_MALFORMED),
+        ("UCI descriptor", 1, (40, 200), J.JOB_ABORTED),
+        ("malformed UCI descriptor", 1, (11, 100), J.JOB_MALFORMED),
+        ("unsupported UCI descriptor", 1, (1013, 1100), J.JOB_ABORTED),
+        ("candidate list", 0, lambda tag: PdcchJob(tag, RNTIS[:2], many, 2, 3, SCRAMBLE), J.JOB_ABORTED),
+        ("UCI payload", 1, (1000, 1050), J.JOB_ABORTED),
+    ]
+    causes = {J.JOB_MALFORMED: REGS["IRQ_MALFORMED"], J.JOB_ABORTED: 0}
+    retired = {0: 0, 1: 0}
+    for trial, (label, ring, make, status) in enumerate(cases):
+        tag = 0x4800 + trial
+        if ring == 0:
+            job = await env.post_decode(make(tag), None, config, label, publish=False)
+            job.expected = J.all_skipped(job.raw, status) if status == J.JOB_ABORTED else J.empty_job(job.raw, 0)
+        else:
+            a, e = make
+            job = await env.post_uci(tag, random_payload(rng, a), e, label=label, publish=False)
+            job.expected = J.Result(tag=tag, status=status, mode=J.MODE_CODE_UCI)
+        behind = await env.run_empty(ring, 0x4850 + trial, 0, publish=False)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        packets = len(env.uci_packets)
+        reads = len(env.read_log)
+        descriptor = "descriptor" in label
+        if descriptor:
+            held, length = job.desc_addr, J.DESC_BYTES
+            env.ram.read_if.r_channel.pause = True
+        else:
+            held, length = job.read_addr, 8 * len(many) if ring == 0 else len(UciJob(0, job.payload, 0).pack_payload())
+            hold_reads_of(env, held, length)
+        await env.publish_jobs(ring)
+        await env.wait_read(held, length, after=job.posted)
+        await ClockCycles(dut.clk, 4)
+        abort = await env.axil.finish(env.axil.write_access(REGS["CTRL"], 3))
+        abort_cycle = env.cycle
+        await ClockCycles(dut.clk, 8)
+        release_reads(env)
+        await abort_complete(env, label)
+        retired[ring] += 1
+        await env.expect_reg(f"{('HIGH', 'LOW')[ring]}_CONSUMER", retired[ring] % (1 << env.ring_size[ring]),
+                             f"{label}: abort complete")
+
+        beats = [(c, a) for c, a, _ in env.read_log[reads:] if held <= a < held + length]
+        env.expect(sorted({a for _, a in beats}) == list(range(held, held + length, 8)),
+                   f"{label}: {len(beats)} beats of the held read were read, expected {length // 8}")
+        env.expect(max(c for c, _ in beats) > abort_cycle, f"{label}: the held read ended before the abort")
+        if descriptor and job.read_addr is not None and status == J.JOB_ABORTED:
+            env.expect(env.first_read(job.read_addr, 8, job.posted) is None,
+                       f"{label}: the candidate list or payload was read after the abort")
+        env.expect(len(env.uci_packets) == packets, f"{label}: a UCI packet was sent")
+        irq = await env.read("IRQ_STATUS")
+        want = REGS["IRQ_ABORT_DONE"] | (REGS["IRQ_DONE_HIGH"], REGS["IRQ_DONE_LOW"])[ring] | causes[status]
+        env.expect(irq == want, f"{label}: IRQ_STATUS 0x{irq:x}, expected 0x{want:x}")
+        env.expect(env.fetched(behind, behind.posted) is None, f"{label}: the job behind was fetched")
+        await env.enable()
+        retired[ring] += 1
+        await env.wait_consumer(ring, retired[ring] % (1 << env.ring_size[ring]), poll=16)
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
+@cocotb.test()
+async def ctrl_write_at_abort_done(dut):
+    """CTRL.ENABLE written from two cycles before to two cycles after the cycle in which an abort of a waiting job
+    completes. A write in that cycle or before it is ignored, and one after it sets ENABLE, so the job behind is
+    fetched."""
+    env = await start_meet(dut, seed=409)
+    config = J.Config()
+    await env.write("IRQ_ENABLE", REGS["IRQ_ABORT_DONE"])
+    delay = None
+    seen = set()
+    retired = 0
+    for trial, offset in enumerate((None, 0, -1, 1, 0, -2, 2, 1, -1)):
+        await env.enable()
+        job = await env.post_decode(PdcchJob(0x4900 + trial, RNTIS[:2], SHORT_CANDS, 2, 0x600 + trial, SCRAMBLE),
+                                    None, config, f"waiting job {trial}")
+        job.expected = J.all_skipped(job.raw, J.JOB_ABORTED)
+        behind = await env.run_empty(0, 0x4950 + trial, 1)
+        await env.wait_status(REGS["STATUS_WAITING"], poll=4)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        at = window() + 4
+        abort = env.axil.write_access(REGS["CTRL"], 3, at=at)
+        enable = None if offset is None else env.axil.write_access(REGS["CTRL"], 1, at=at + delay + offset - 2)
+        await env.axil.finish(abort)
+        if enable is not None:
+            await env.axil.finish(enable)
+        await ClockCycles(dut.clk, 60)
+        rise = env.irq_rise_after(abort.accepted)
+        if rise is None:
+            raise env.failure(f"trial {trial}: ABORT_DONE never raised o_irq")
+        retired += 1
+        if offset is None:
+            delay = rise - abort.accepted
+            await env.expect_reg("CTRL", 0, "abort alone")
+            taken = False
+        else:
+            meet = enable.accepted + 2 - rise
+            seen.add(sign(meet))
+            taken = meet > 0
+            await env.expect_reg("CTRL", int(taken), f"ENABLE written {meet} cycles from the abort's completion")
+        fetched = env.fetched(behind, behind.posted) is not None
+        env.expect(fetched == taken, f"trial {trial}: the job behind was {'' if fetched else 'not '}fetched with "
+                                     f"ENABLE {int(taken)}")
+        await env.enable()
+        retired += 1
+        await env.wait_consumer(0, retired % 16, poll=16)
+        await env.write("CTRL", 0)
+    env.expect({-1, 0, 1} <= seen, f"writes met the completion cycle only at {seen}")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
+# COUNTERS
+
+
+@cocotb.test()
+async def drop_counters_same_cycle(dut):
+    """ERR_COUNT_OVERFLOW cleared from one cycle before to one cycle after its event, and DROPPED_BEATS cleared
+    in the cycle of a dropped beat. The clear applies first, so the event of that cycle is counted."""
+    env = await start_meet(dut, seed=410)
+    rng = np.random.default_rng(410)
+    await env.write("IRQ_ENABLE", REGS["IRQ_OVERFLOW"])
+    extra = 10
+    dropped, overflows = 0, 0
+    seen = set()
+    trials = [("ERR_COUNT_OVERFLOW", 0, "DROPPED_BEATS", 5), ("ERR_COUNT_OVERFLOW", -1, "DROPPED_BEATS", 4),
+              ("ERR_COUNT_OVERFLOW", 1, "DROPPED_BEATS", 7), ("DROPPED_BEATS", 0, "ERR_COUNT_OVERFLOW", 5),
+              ("DROPPED_BEATS", -1, "ERR_COUNT_OVERFLOW", 4)]
+    for trial, (first_name, first_offset, second_name, second_offset) in enumerate(trials):
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        packet = SlotBuilder(rng, cces=2).packet(0x700 + trial, beats=J.BANK_BEATS + extra)
+        # offset 0 puts a write's handshakes in the window before the first dropped beat
+        states = {name: env.write_near_first_beat(name, 0, J.BANK_BEATS - 1 + offset)
+                  for name, offset in ((first_name, first_offset), (second_name, second_offset))}
+        beats_before = len(env.llr_beats)
+        await env.send(packet)
+        for state in states.values():
+            await env.axil.finish(state["access"])
+        await ClockCycles(dut.clk, 4)
+        drops = [k for k, _, index, _ in env.llr_beats[beats_before:] if index >= J.BANK_BEATS]
+        rise = env.irq_rise_after(drops[0] - 1)
+        event = rise - 1
+        env.expect(event == drops[0], f"trial {trial}: OVERFLOW raised o_irq in window {rise}, the first dropped "
+                                      f"beat was taken in window {drops[0]}")
+        lag = event - drops[0]
+        met = {name: state["access"].accepted + 1 for name, state in states.items()}
+        overflows = 1 if met["ERR_COUNT_OVERFLOW"] <= event else 0
+        dropped = sum(k + lag >= met["DROPPED_BEATS"] for k in drops)
+        seen.add(("ERR_COUNT_OVERFLOW", sign(met["ERR_COUNT_OVERFLOW"] - event)))
+        seen.add(("DROPPED_BEATS", sign(met["DROPPED_BEATS"] - event)))
+        label = f"clears in cycles {met}, first dropped beat counted in cycle {event}"
+        await env.expect_reg("ERR_COUNT_OVERFLOW", overflows, label)
+        await env.expect_reg("DROPPED_BEATS", dropped, label)
+        await env.expect_reg("IRQ_STATUS", REGS["IRQ_OVERFLOW"], label)
+    want = {(name, s) for name in ("ERR_COUNT_OVERFLOW", "DROPPED_BEATS") for s in (-1, 0)} | \
+        {("ERR_COUNT_OVERFLOW", 1), ("DROPPED_BEATS", 1)}
+    env.expect(want <= seen, f"clears met the events only at {sorted(seen)}")
+    env.finish()
+
+
+# RING INDICES
+
+
+@cocotb.test()
+async def producer_writes_during_fetch(dut):
+    """PRODUCER written on both rings in steps of one and two, zero to eight cycles apart, while the block fetches
+    and retires jobs that end at once. Every descriptor is read exactly once, in ring order, and never before the
+    cycle after the PRODUCER write that covers it takes effect."""
+    env = await start_meet(dut, seed=411, high_size=3, low_size=3)
+    draw = random.Random(411)
+    await env.enable()
+    covering = {0: [], 1: []}  # (write access, jobs published by it)
+    jobs = {0: [], 1: []}
+    for round_number in range(5):
+        steps = []
+        for ring in (0, 1):
+            count = draw.randint(4, 7)
+            for n in range(count):
+                jobs[ring].append(await env.run_empty(ring, 0x5000 + 0x100 * ring + len(jobs[ring]),
+                                                      draw.randrange(2), publish=False))
+            published = len(jobs[ring]) - count
+            while published < len(jobs[ring]):
+                published = min(len(jobs[ring]), published + draw.choice((1, 1, 2)))
+                steps.append((ring, published))
+        draw.shuffle(steps)
+        steps.sort(key=lambda step: step[1])
+        at = window() + 4
+        for ring, published in steps:
+            value = published % (1 << env.ring_size[ring])
+            access = env.axil.write_access(REGS[f"{('HIGH', 'LOW')[ring]}_PRODUCER"], value, at=at)
+            covering[ring].append((access, published))
+            at += draw.randrange(9)
+        for ring in (0, 1):
+            for access, _ in covering[ring]:
+                await env.axil.finish(access)
+            env.producer[ring] = len(jobs[ring]) % (1 << env.ring_size[ring])
+            for job in jobs[ring]:
+                job.posted = job.posted or 0
+        for ring in (0, 1):
+            await env.wait_consumer(ring, env.producer[ring], poll=16)
+
+    for ring in (0, 1):
+        base, size = env.ring_base[ring], 1 << env.ring_size[ring]
+        reads = [(k, (address - base) // J.DESC_BYTES) for k, _, channel, address, _ in env.addresses
+                 if channel == "ar" and base <= address < base + J.DESC_BYTES * size]
+        want = [n % size for n in range(len(jobs[ring]))]
+        env.expect([index for _, index in reads] == want,
+                   f"ring {ring}: descriptors read {[index for _, index in reads]}, expected {want}")
+        distances = []
+        for n, (k, _) in enumerate(reads[:len(jobs[ring])]):
+            access = next(access for access, published in covering[ring] if published > n)
+            distances.append(k - access.accepted)
+            env.expect(k >= access.accepted + 2, f"ring {ring}: descriptor {n} read in window {k}, the PRODUCER write "
+                                                 f"covering it had its handshakes in window {access.accepted}")
+        cocotb.log.info(f"ring {ring}: {len(reads)} descriptor reads, the first of them {min(distances)} cycles after "
+                        f"the handshakes of the PRODUCER write that covers it")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
 # PYTEST
 
 TESTS = ["packet_meets_bank_in_use", "match_beside_later_slot", "packets_with_one_slot", "tick_at_tlast",
-         "deadline_write_at_tlast", "wait_ticks_write_at_wait", "expiry_meets_match"]
+         "deadline_write_at_tlast", "wait_ticks_write_at_wait", "expiry_meets_match", "abort_meets_decode",
+         "abort_meets_read", "ctrl_write_at_abort_done", "drop_counters_same_cycle", "producer_writes_during_fetch"]
 
 
 @pytest.mark.top
