@@ -491,10 +491,104 @@ in the test, and results come from the job model.
 
 A wrap at SIZE s takes 2^s + 1 jobs per ring, so the regression wraps SIZE 1
 to 5, and ``KAL_HOST_WRAP_MAX=12`` wraps every size in about 250,000 cycles
-(run by hand up to 8). Counter saturation, WATCHDOG, the wraps of
-SLOT_TICK_COUNT and DROPPED_BEATS, WAIT_TICKS sampling, and the same-cycle
-rules of the Concurrency section other than the two swept here are left to
-``test_regs.py``.
+(run by hand up to 8). Counter saturation, WATCHDOG and the wraps of
+SLOT_TICK_COUNT and DROPPED_BEATS are left to ``test_regs.py``, and most other
+rules of the Concurrency section to ``test_top_meet.py``.
+
+Concurrency tests
+~~~~~~~~~~~~~~~~~
+
+``test_top_meet.py`` checks at the ports what the interface specification
+promises where two requests meet on one register, ring index or bank. Its
+environment extends the ring environment with a monitor that records every
+LLR handshake, every AXI4 address handshake and read end, and ``o_irq`` in the
+cycles of the register manager, and that can pulse ``i_slot_tick`` in a chosen
+cycle. A register write whose handshakes end in cycle k meets the events of
+cycle k + 1. A test places a write or a tick near a port event, takes the
+expected value from the cycle the write or tick actually took, and fails
+unless its sweep met the event one cycle before, in and one cycle after its
+cycle. Results come from the job model and bank states from its bank set.
+
+Some events are not visible at the ports: a job starting to wait, a job
+matching its bank, and the end of an abort. We sweep those one cycle at a
+time. For the first two the test checks that the outcome switches exactly once
+between the two results the specification allows. The end of an abort is taken
+from the rise of ``o_irq`` for ABORT_DONE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - packet_meets_bank_in_use
+     - A packet that needs the older bank waits on its first beat while a job
+       decodes from it, until the job's attempts have ended, and the job
+       decodes the old contents. While the job's candidate list is held on the
+       read channel, the packet either waits the same way or takes the bank,
+       and the job then ends STALE_SLOT. Beside a job on the newer bank the
+       packet takes the older bank at once.
+     - 401
+   * - match_beside_later_slot
+     - A job matches its READY bank while the other bank holds a later slot,
+       READY or FILLING.
+     - 402
+   * - packets_with_one_slot
+     - Three packets with one slot number. A waiting job takes the first,
+       later jobs take the bank completed last.
+     - 403
+   * - tick_at_tlast
+     - A tick from two cycles before to two cycles after a ``tlast``
+       handshake, against TICKS_LEFT and expiry. A waiting job's
+       WAIT_TICKS-th tick in the ``tlast`` cycle or before it ends the job
+       STALE_SLOT, and the job behind decodes the bank.
+     - 404
+   * - deadline_write_at_tlast
+     - DEADLINE_TICKS written from three cycles before to three cycles after
+       a ``tlast`` handshake.
+     - 405
+   * - wait_ticks_write_at_wait
+     - WAIT_TICKS written from before a PBCH job's PRODUCER write to 60
+       cycles after it.
+     - 406
+   * - expiry_meets_match
+     - The tick that expires a bank swept over the fetch and match of a job
+       for that bank. No tick may let the job decode in full.
+     - 412
+   * - abort_meets_decode
+     - CTRL.ABORT from the candidate-list read of a PDCCH job to its result
+       write, and once with the write response held. The stop must be one the
+       specification allows, and a job whose result write has begun keeps OK
+       and its whole record. An empty job behind it ends with the abort if it
+       was fetched before it, and otherwise stays in the ring until ENABLE.
+     - 407
+   * - abort_meets_read
+     - CTRL.ABORT with a descriptor read (PDCCH, PBCH, empty PDCCH, UCI,
+       malformed and unsupported), a 40-entry candidate-list read or a
+       16-beat UCI payload read held in flight.
+     - 408
+   * - ctrl_write_at_abort_done
+     - CTRL.ENABLE written from two cycles before to two cycles after the
+       cycle in which an abort of a waiting job completes.
+     - 409
+   * - drop_counters_same_cycle
+     - ERR_COUNT_OVERFLOW cleared around the first dropped beat and
+       DROPPED_BEATS cleared in the cycle of a dropped beat. OVERFLOW must
+       rise in the cycle of the first dropped beat.
+     - 410
+   * - producer_writes_during_fetch
+     - PRODUCER written on both rings in steps of one and two, up to eight
+       cycles apart. Every descriptor is read once, in ring order, and not
+       before the cycle after its PRODUCER write takes effect.
+     - 411
+
+The twelve tests simulate about 44,000 cycles. On a machine shared with two
+layout runs that took 95 to 150 s in the simulator and 80 to 125 s of wall
+time with two workers, start-up included. Counter saturation, the
+clear of ATTEMPT_CYCLES_MAX and a tick in the cycle a decode ends are not
+checked at the top. The first needs 65,535 events, and the others meet an
+event that the ports do not show.
 
 Requirement targets
 -------------------
