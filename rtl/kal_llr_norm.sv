@@ -141,11 +141,21 @@ module kal_llr_norm
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_r <= 1'b0;
+      cce_r  <= '0;
+      ncce_r <= '0;
+      e_r    <= '0;
+    end else if (state_r == IDLE && i_start) begin
+      bank_r <= i_bank;
+      cce_r  <= i_cce;
+      ncce_r <= i_ncce;
+      e_r    <= i_e;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (state_r == IDLE && i_start) begin
-      bank_r        <= i_bank;
-      cce_r         <= i_cce;
-      ncce_r        <= i_ncce;
-      e_r           <= i_e;
       erase_thr_r   <= i_erase_thr;
       norm_target_r <= i_norm_target;
     end
@@ -162,7 +172,8 @@ module kal_llr_norm
   assign o_sum_cce  = sum_cce_r;
 
   always_ff @(posedge clk) begin
-    if (state_r == IDLE && i_start) sum_cce_r <= i_cce;
+    if (!rst_n) sum_cce_r <= '0;
+    else if (state_r == IDLE && i_start) sum_cce_r <= i_cce;
     else if (state_r == SCAN && scan_index_r != ncce_r) sum_cce_r <= sum_cce_r + 1'b1;
   end
 
@@ -268,7 +279,11 @@ module kal_llr_norm
   assign base_word = BANK_ADDR_W'((27 * 32'(cce_r)) >> 1);
 
   always_ff @(posedge clk) begin
-    if (state_r == NORM && norm_stage_r[NORM_STAGES-1]) begin
+    if (!rst_n) begin
+      read_addr_r  <= '0;
+      reads_left_r <= '0;
+      half_r       <= 1'b0;
+    end else if (state_r == NORM && norm_stage_r[NORM_STAGES-1]) begin
       read_addr_r  <= base_word;
       reads_left_r <= (BEATS_W + 1)'((32'(e_r) + 7) >> 3) + (BEATS_W + 1)'(cce_r[0]);
       half_r       <= cce_r[0];
@@ -304,7 +319,13 @@ module kal_llr_norm
   end
 
   always_ff @(posedge clk) begin
-    if (state_r == NORM) begin
+    if (!rst_n) begin
+      primed_r     <= 1'b0;
+      beats_left_r <= '0;
+      llrs_left_r  <= '0;
+      pos_r        <= '0;
+      cce_index_r  <= '0;
+    end else if (state_r == NORM) begin
       primed_r     <= 1'b0;
       beats_left_r <= (BEATS_W + 1)'((32'(e_r) + 7) >> 3);
       llrs_left_r  <= e_r;
