@@ -192,13 +192,23 @@ module kal_rrec
   assign init   = o_idle && i_start;
 
   always_ff @(posedge clk) begin
-    if (init) begin
-      e_r          <= i_e;
-      k_r          <= i_k;
+    if (!rst_n) begin
+      log2_n_r     <= LOG_N_W'(LOG_N_MIN);
+      rm_mode_r    <= RM_REPEAT;
+      shift_r      <= '0;
+      last_group_r <= '0;
+    end else if (init) begin
       log2_n_r     <= i_log2_n;
       rm_mode_r    <= i_rm_mode;
       shift_r      <= i_rm_mode == RM_PUNCTURE ? SLOT_IDX_W'((E_W'(1) << i_log2_n) - i_e) : '0;
       last_group_r <= GROUP_W'((1 << (i_log2_n - 3)) - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      e_r <= i_e;
+      k_r <= i_k;
     end
   end
 
@@ -238,7 +248,12 @@ module kal_rrec
   end
 
   always_ff @(posedge clk) begin
-    if (init) begin
+    if (!rst_n) begin
+      beats_left_r <= '0;
+      llrs_left_r  <= '0;
+      hold_valid_r <= '0;
+      group_r      <= '0;
+    end else if (init) begin
       beats_left_r <= (BEATS_W + 1)'((32'(i_e) + 7) >> 3);
       llrs_left_r  <= i_e;
       hold_valid_r <= '0;
@@ -476,7 +491,10 @@ module kal_rrec
   end
 
   always_ff @(posedge clk) begin
-    if (init) begin
+    if (!rst_n) begin
+      block_used_r <= '0;
+      lane_used_r  <= '0;
+    end else if (init) begin
       for (int k = 0; k < BUFFER_BLOCKS; k++) block_used_r[k] <= (k + 1) * LANES <= (1 << i_log2_n) || k == 0;
       for (int i = 0; i < LANES; i++) lane_used_r[i] <= i < (1 << i_log2_n);
     end
@@ -506,7 +524,7 @@ module kal_rrec
   end
 
   always_ff @(posedge clk) begin
-    if (count_enter) nonzero_r <= '0;
+    if (!rst_n || count_enter) nonzero_r <= '0;
     else if (count_parts_valid_r) nonzero_r <= nonzero_r + NZ_W'(block_count);
   end
 
