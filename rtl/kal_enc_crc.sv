@@ -221,10 +221,14 @@ module kal_enc_crc
   end
 
   always_ff @(posedge clk) begin
-    if (i_start || i_stream_start) begin
+    if (!rst_n) begin
       inflight_idx_r <= '0;
-    end else if (issue) begin
-      inflight_idx_r <= req_idx_r[PAY_IDX_W-1:0];
+    end else begin
+      if (i_start || i_stream_start) begin
+        inflight_idx_r <= '0;
+      end else if (issue) begin
+        inflight_idx_r <= req_idx_r[PAY_IDX_W-1:0];
+      end
     end
   end
 
