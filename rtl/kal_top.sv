@@ -1,4 +1,4 @@
-// Kalmia-SCL polar codec: register file, job queue, LLR ingest, decode job engine and decoder core.
+// Kalmia-SCL top: registers, job queue, LLR ingest, job engine, rate recovery, construction, decoder and UCI encoder.
 module kal_top
   import kal_pkg::*;
   import kal_llr_pkg::GOLD_SEL_W;
@@ -135,7 +135,6 @@ module kal_top
   logic                                           wait_stop;
   logic                                           wait_expire;
   logic                                           uci_active;
-
 
   kal_regs u_regs (
       .clk                    (clk),
@@ -623,14 +622,14 @@ module kal_top
       .m_axis_uci_tready(m_axis_uci_tready)
   );
 
+  logic unused_signals;
+  assign unused_signals = ^{llr_last, rrec_nz, trace_valid, trace};
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) srch_start |-> lock_valid && srch_bank == lock_bank);
   assert property (@(posedge clk) disable iff (!rst_n) !srch_idle |-> lock_valid && rd_bank == lock_bank);
   assert property (@(posedge clk) disable iff (!rst_n) core_start |-> !cons_busy && rrec_idle);
 `endif
-
-  logic unused_signals;
-  assign unused_signals = ^{llr_last, rrec_nz, trace_valid, trace};
 
 endmodule
