@@ -21,10 +21,10 @@ attempt i + 1: kal_cons builds its construction tables, kal_llr_in reads its CCE
 descrambles and recovers its channel LLRs into the spare half of a double buffer. The next attempt starts with a swap of
 both double buffers.
 
-A reset clears every control register, which covers states, counters, addresses, modes, valid and used flags, and the
+The design rule is that a reset clears every control register, which covers states, counters, addresses, modes, valid and used flags, and the
 request parameters that steer them. Data words (LLRs, payload bits, sums, products and table words) are not reset, and
 neither are the fields that travel through a pipeline or FIFO beside a reset valid. Each of these is written before it
-is read or is read only while its valid is set, so no output or decision depends on an initial value.
+is read or is read only while its valid is set, so that no output or decision depends on an initial value.
 
 We keep every LLR store and the f/g datapath in sign-magnitude, following the separated-sign argument of the low-power
 FIR paper (section II.C), because noise-only candidates keep these values near zero, where two's complement toggles every
