@@ -837,6 +837,36 @@ async def jobq_deadline(dut):
 
 
 @cocotb.test()
+async def jobq_expiry_at_wait_lock(dut):
+    """A waiting job whose bank expires in the cycle its lock is granted either does not match and ends STALE_SLOT, or
+    runs with the deadline. It never runs on the expired bank as if nothing had happened."""
+    env = await start(dut, seed=18)
+    write_cands(env, 0x20000, 6, random.Random(18))
+    env.post(HIGH, pdcch_desc(0x22, 0x78800, 0x20000, 6, slot=12))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    await env.cycles(10)
+
+    # The packet ends and the first tick comes one cycle later, so the lock and the expiry pulse share a cycle
+    env.banks.ready(0, slot=12)
+    env.banks.expire_bank(0)
+    await env.cycles(40)
+    assert env.banks.state[0] == BANK_EXPIRED
+    if not env.search.jobs:
+        for _ in range(2):
+            env.tick = 1
+            await env.cycles(30)
+    await env.drain()
+    if env.search.jobs:
+        assert env.search.jobs[0]["deadline_seen"], "the job ran on its expired bank without a deadline"
+        assert env.retired[0]["status"] == JOB_OK
+    else:
+        assert env.retired[0]["status"] == JOB_STALE_SLOT
+        check_header_only(env, 0x22, JOB_STALE_SLOT, MODE_PDCCH, 0x78800, attempts=6)
+    env.finish_checks()
+
+
+@cocotb.test()
 async def jobq_abort_running(dut):
     """CTRL.ABORT ends the running decode job and completes once its result has retired."""
     env = await start(dut, seed=10)
