@@ -867,6 +867,31 @@ async def jobq_expiry_at_wait_lock(dut):
 
 
 @cocotb.test()
+async def jobq_expiry_after_abort(dut):
+    """A bank that expires after CTRL.ABORT has stopped the running job does not make it a DEADLINE job."""
+    env = await start(dut, seed=21)
+    env.banks.ready(0, slot=5)
+    write_cands(env, 0x20000, 12, random.Random(21))
+    env.search.hold = True
+    env.post(HIGH, pdcch_desc(0x23, 0x78C00, 0x20000, 12, slot=5))
+    env.enable = 1
+    await env.until(lambda: env.search.busy, label="search start")
+    await env.cycles(10)
+
+    # The abort reaches kal_srch one cycle ahead of the expiry pulse, before the job has reported its end
+    env.abort = 1
+    env.banks.expire_bank(0)
+    await env.until(lambda: env.abort_done == 1, label="abort done")
+    job = env.search.jobs[0]
+    assert not job["deadline_seen"] and job["status"] == JOB_ABORTED
+    stopped = [r for r in job["records"] if r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED)]
+    assert stopped, "the stand-in left no attempt to skip"
+    assert env.retired[0]["status"] == JOB_ABORTED
+    assert env.retired[0]["deadline"] == 0, "DEADLINE raised for attempts that the abort stopped"
+    env.finish_checks()
+
+
+@cocotb.test()
 async def jobq_abort_running(dut):
     """CTRL.ABORT ends the running decode job and completes once its result has retired."""
     env = await start(dut, seed=10)
