@@ -418,6 +418,7 @@ module kal_jobq
   logic          [JOB_CYCLES_W-1:0] cycles_r;
   logic                             deadline_early_r;
   logic                             deadline_seen_r;
+  logic                             lock_drop_r;  // lock request held low after a refused grant
 
   logic                             high_abort;
   logic                             low_abort;
@@ -427,6 +428,8 @@ module kal_jobq
   logic                             fetch_high;
   logic                             fetch_low;
   logic                             expire_locked;
+  logic                             lock_grant;
+  logic                             lock_refused;
   logic                             high_accept;
   logic                             low_accept;
   logic                             wrote_high_r;  // the writer's last job came from the high ring
@@ -438,6 +441,11 @@ module kal_jobq
   assign fetch_open = i_enable && !aborting_r && !i_abort;
   assign srch_free = i_srch_idle && !wr_rec_busy;
   assign expire_locked = i_lock_valid && i_bank_expire[i_lock_bank];
+
+  // A grant whose bank expires in the same cycle is refused, and the request drops for one cycle so that the bank
+  // releases the lock. The bank is EXPIRED by the next request and takes no part in matching.
+  assign lock_grant = i_lock_valid && !lock_drop_r && !i_bank_expire[i_lock_bank];
+  assign lock_refused = i_lock_valid && !lock_drop_r && i_bank_expire[i_lock_bank];
 
   // Work order at a job boundary: a locked high-ring job, then a new high-ring descriptor, then a new
   // low-ring descriptor. A high-ring job still handing its result to the writer holds back a low-ring fetch
@@ -636,7 +644,7 @@ module kal_jobq
         if (high_abort) begin
           high_nxt       = SLOT_FINAL;
           high_entry_nxt = skipped_entry(high_entry_r, JOB_ABORTED, high_entry_r.attempts);
-        end else if (i_lock_valid) begin
+        end else if (lock_grant) begin
           high_nxt = SLOT_LOCKED;
         end else if (i_lock_stale) begin
           high_nxt       = SLOT_FINAL;
@@ -705,7 +713,7 @@ module kal_jobq
         high_nxt = SLOT_FINAL;
         wait_stop = 1'b1;
         high_entry_nxt = skipped_entry(high_entry_r, high_abort ? JOB_ABORTED : JOB_STALE_SLOT, high_entry_r.attempts);
-      end else if (i_lock_valid) begin
+      end else if (lock_grant) begin
         high_nxt  = SLOT_LOCKED;
         wait_stop = 1'b1;
       end
@@ -747,6 +755,7 @@ module kal_jobq
       cycles_r         <= '0;
       deadline_early_r <= 1'b0;
       deadline_seen_r  <= 1'b0;
+      lock_drop_r      <= 1'b0;
     end else begin
       engine_r      <= engine_nxt;
       engine_ring_r <= engine_ring_nxt;
@@ -773,10 +782,12 @@ module kal_jobq
       else if (cycles_r != '1) cycles_r <= cycles_r + 1'b1;
 
       if (engine_r == ENG_SRCH || high_nxt == SLOT_EMPTY || high_nxt == SLOT_FINAL) deadline_early_r <= 1'b0;
-      else if (expire_locked && (engine_r == ENG_DECIDE || high_r == SLOT_LOCKED)) deadline_early_r <= 1'b1;
+      else if (expire_locked && high_r == SLOT_LOCKED) deadline_early_r <= 1'b1;
 
       if (start_high_job) deadline_seen_r <= 1'b0;
       else if (o_srch_deadline) deadline_seen_r <= 1'b1;
+
+      lock_drop_r <= lock_refused && (high_r == SLOT_WAIT || engine_r == ENG_DECIDE);
     end
   end
 
@@ -846,8 +857,8 @@ module kal_jobq
   assign o_wait_start = wait_start;
   assign o_wait_stop = wait_stop;
 
-  assign o_lock_req = high_r inside {SLOT_WAIT, SLOT_LOCKED} ||
-      (engine_ring_r == 1'(RING_HIGH) && engine_r inside {ENG_MATCH, ENG_DECIDE, ENG_SRCH});
+  assign o_lock_req = !lock_drop_r && (high_r inside {SLOT_WAIT, SLOT_LOCKED} ||
+      (engine_ring_r == 1'(RING_HIGH) && engine_r inside {ENG_MATCH, ENG_DECIDE, ENG_SRCH}));
   assign o_lock_slot = high_slot_r;
 
   assign o_srch_start = start_high_job;

@@ -387,7 +387,8 @@ module kal_jobq_formal
 
   // LOCK PORT, KAL_SRCH AND KAL_ENC
   // kal_srch ends a job within SRCH_CYCLES, kal_enc buffers a packet within ENC_CYCLES and the packet leaves the
-  // port within DRAIN_CYCLES. A waiting job sees its bank, a later slot or the wait limit within WAIT_CYCLES.
+  // port within DRAIN_CYCLES. A waiting job sees a grant it takes, a later slot or the wait limit within WAIT_CYCLES,
+  // so a grant refused for its bank's expiry does not end the wait.
   logic [TIMER_W-1:0] srch_time_r;
   logic [TIMER_W-1:0] enc_time_r;
   logic [TIMER_W-1:0] drain_time_r;
@@ -429,7 +430,7 @@ module kal_jobq_formal
     assume (!srch_busy_r || i_srch_done || srch_time_r < TIMER_W'(SRCH_CYCLES));
     assume (!enc_busy_r || i_uci_done || uci_abort || enc_time_r < TIMER_W'(ENC_CYCLES));
     assume (!drain_r || i_drain_end || drain_time_r < TIMER_W'(DRAIN_CYCLES));
-    assume (!waiting || i_lock_grant || i_wait_expire || i_lock_stale || wait_time_r < TIMER_W'(WAIT_CYCLES));
+    assume (!waiting || u_dut.lock_grant || lock_stale_r || i_wait_expire || wait_time_r < TIMER_W'(WAIT_CYCLES));
   end
 
   // JOB BOOKKEEPING
@@ -664,6 +665,7 @@ module kal_jobq_formal
                                                                                    E_DECIDE, E_SRCH});
       assert (srch_busy_r == (engine == E_SRCH) && enc_busy_r == (engine == E_ENC) && !(drain_r && enc_busy_r));
       assert ((engine != E_SRCH && high_slot != S_LOCKED) || lock_valid_r);
+      assert (!u_dut.lock_drop_r || high_slot inside {S_WAIT, S_FINAL});
       assert (!(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK, E_PAY}) || !drain_r);
       assert (
           aborting_r == u_dut.aborting_r && (!u_dut.high_abort_r || aborting_r) && (!u_dut.low_abort_r || aborting_r));
@@ -905,7 +907,7 @@ module kal_jobq_formal
   assign low_on_engine = engine != E_IDLE && engine_ring == 1'(RING_LOW);
   assign high_before_wait = high_slot == S_WAIT ||
       (high_slot == S_ENGINE && engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH, E_DECIDE});
-  assign wait_left = (lock_valid_r || lock_stale_r) ? BOUND_W'(1) : BOUND_W'(WAIT_LEFT_MAX) - BOUND_W'(wait_time_r);
+  assign wait_left = (u_dut.lock_grant || lock_stale_r) ? BOUND_W'(1) : BOUND_W'(WAIT_LEFT_MAX) - BOUND_W'(wait_time_r);
 
   // Final low-ring job, timed from its first final cycle, in the slot and then in the writer
   logic [TIMER_W-1:0] low_final_time_r;
@@ -990,9 +992,7 @@ module kal_jobq_formal
       progress_b_wait : assert (b_wait_r <= TIMER_W'(AXI_STALL) && (b_wait_r == '0 || b_owed));
       progress_srch_wait : assert (srch_time_r <= TIMER_W'(SRCH_CYCLES) && (srch_time_r == '0 || srch_busy_r));
       progress_enc_wait : assert (enc_time_r <= TIMER_W'(ENC_CYCLES) && (enc_time_r == '0 || enc_busy_r));
-      progress_bank_wait :
-      assert (!waiting || (wait_time_r <= TIMER_W'(WAIT_CYCLES + 1) &&
-                           (wait_time_r <= TIMER_W'(WAIT_CYCLES) || lock_valid_r || lock_stale_r)));
+      progress_bank_wait : assert (!waiting || wait_time_r <= TIMER_W'(WAIT_CYCLES));
 
       // One low-ring job at most is fetched during a bank wait
       progress_low_in_wait : assert (!low_in_wait_r || high_slot inside {S_WAIT, S_LOCKED, S_FINAL});

@@ -268,6 +268,7 @@ class Banks:
         self.stale = 0
         self.expire = [0, 0]
         self.expire_next = [0, 0]
+        self.expire_at_grant = set()  # banks whose next grant comes with their expiry pulse
 
     def ready(self, bank, slot, cces=128):
         self.order += 1
@@ -292,6 +293,7 @@ class Banks:
                 self.state[bank] = BANK_EXPIRED
         req = int(dut.o_lock_req.value)
         slot = int(dut.o_lock_slot.value)
+        expire_next = self.expire_next
         if not req:
             self.lock_valid = 0
             self.stale = 0
@@ -302,10 +304,13 @@ class Banks:
                 self.lock_valid = 1
                 self.lock_bank = max(matches, key=lambda b: self.completed[b])
                 self.stale = 0
+                if self.lock_bank in self.expire_at_grant:
+                    self.expire_at_grant.discard(self.lock_bank)
+                    expire_next[self.lock_bank] = 1
             else:
                 self.stale = int(any(self.state[b] in (BANK_FILLING, BANK_READY) and
                                      1 <= (self.slot[b] - slot) % 65536 <= 32767 for b in range(2)))
-        self.expire = self.expire_next
+        self.expire = expire_next
         self.expire_next = [0, 0]
 
 
@@ -333,6 +338,7 @@ class Env:
         self.fetch_errors = []
         self.steps = {HIGH: 0, LOW: 0}
         self.abort_done = 0
+        self.lock_requests = []  # o_lock_req per cycle, index cycle - 1
         self.reads = []
         self.writes = []
         self.errors = []
@@ -412,6 +418,7 @@ class Env:
         dut = self.dut
         self.abort = 0
         self.cycle += 1
+        self.lock_requests.append(int(dut.o_lock_req.value))
         if not int(dut.rst_n.value):
             for name in ("m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready"):
                 if int(getattr(dut, name).value):
@@ -888,6 +895,42 @@ async def jobq_expiry_after_abort(dut):
     assert stopped, "the stand-in left no attempt to skip"
     assert env.retired[0]["status"] == JOB_ABORTED
     assert env.retired[0]["deadline"] == 0, "DEADLINE raised for attempts that the abort stopped"
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_expiry_at_first_lock(dut):
+    """A grant that comes with its bank's expiry is refused at a job's first lock request too. The job waits and
+    either ends STALE_SLOT or takes another READY bank of its slot after the refused bank's lock is released."""
+    env = await start(dut, seed=23)
+    write_cands(env, 0x20000, 4, random.Random(23))
+    env.banks.ready(0, slot=8)
+    env.banks.expire_at_grant = {0}
+    env.post(HIGH, pdcch_desc(0x25, 0x79400, 0x20000, 4, slot=8))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait after the refused grant")
+    refused = len(env.lock_requests)
+    await env.cycles(20)
+    assert env.banks.state[0] == BANK_EXPIRED and not env.search.jobs
+    assert 0 in env.lock_requests[refused - 2:refused + 4], "the lock request never dropped to release the bank"
+    assert env.lock_requests[-1] == 1 and not env.banks.lock_valid, "the waiting job holds the expired bank"
+    for _ in range(2):
+        env.tick = 1
+        await env.cycles(30)
+    await env.drain()
+    assert [r["status"] for r in env.retired] == [JOB_STALE_SLOT] and not env.search.jobs
+    check_header_only(env, 0x25, JOB_STALE_SLOT, MODE_PDCCH, 0x79400, attempts=4)
+
+    # Two READY banks of the slot: the newer one is refused, the older one is locked after the release
+    env.banks.ready(1, slot=9)
+    env.banks.ready(0, slot=9)
+    env.banks.expire_at_grant = {0}
+    env.post(HIGH, pdcch_desc(0x26, 0x79800, 0x20000, 4, slot=9))
+    await env.drain()
+    assert [r["status"] for r in env.retired] == [JOB_STALE_SLOT, JOB_OK]
+    job = env.search.jobs[0]
+    assert job["bank"] == 1 and not job["deadline_seen"] and env.retired[1]["deadline"] == 0
+    check_decode_result(env, job, 0x26, MODE_PDCCH, 0x79800, env.retired[1])
     env.finish_checks()
 
 

@@ -256,10 +256,6 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   carries CRC-24. The decoder-core testbench runs that case.
 - The prepare of the next attempt does not hide behind a decode shorter than itself. An AL1 attempt at N=64 decodes in
   129 cycles, and an AL16 prepare after it leaves the core idle for 142 cycles (`make test`, test_srch.py).
-- A decode job that waits for its bank runs every attempt on it without a deadline when the bank expires in the
-  cycle its lock is granted. With DEADLINE_TICKS = 1 that is a slot tick one cycle after the packet's `tlast`. kal_jobq
-  holds an expiry for a job that matches at its first lock request or that is already locked, but not for a waiting
-  job. The cocotb test jobq_expiry_at_wait_lock of test_jobq.py fails on it.
 - A job stopped by CTRL.ABORT raises the DEADLINE cause when its bank expires before the job has ended, although the
   abort skipped its attempts. The cocotb test jobq_expiry_after_abort of test_jobq.py fails on it.
 - In the decoder core's no-CRC test mode, a code at N=512 with more than about 120 non-frozen leaves would exceed the
