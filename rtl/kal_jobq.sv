@@ -707,15 +707,20 @@ module kal_jobq
       default: ;
     endcase
 
-    // Waiting job, off the engine. An expiring wait wins over a lock granted in the same cycle.
+    // Waiting job, off the engine. An expiring wait wins over a grant, and a grant over a later slot, in the
+    // order of ENG_DECIDE.
     if (high_r == SLOT_WAIT) begin
-      if (high_abort || i_wait_expire || i_lock_stale) begin
+      if (high_abort || i_wait_expire) begin
         high_nxt = SLOT_FINAL;
         wait_stop = 1'b1;
         high_entry_nxt = skipped_entry(high_entry_r, high_abort ? JOB_ABORTED : JOB_STALE_SLOT, high_entry_r.attempts);
       end else if (lock_grant) begin
         high_nxt  = SLOT_LOCKED;
         wait_stop = 1'b1;
+      end else if (i_lock_stale) begin
+        high_nxt = SLOT_FINAL;
+        wait_stop = 1'b1;
+        high_entry_nxt = skipped_entry(high_entry_r, JOB_STALE_SLOT, high_entry_r.attempts);
       end
     end
 

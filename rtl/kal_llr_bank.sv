@@ -56,8 +56,8 @@ module kal_llr_bank
   logic                                            lock_valid_nxt;
   logic                                            lock_bank_r;
   logic                                            lock_bank_nxt;
-  logic                                            lock_stale_r;
-  logic                                            lock_stale_nxt;
+  logic        [        BANKS-1:0]                 lock_stale_r;  // banks with a later slot than the request
+  logic        [        BANKS-1:0]                 lock_stale_nxt;
 
   // PACKET STATE
   logic                                            in_packet_r;
@@ -292,7 +292,9 @@ module kal_llr_bank
   );
 
   // BANK STATES
-  // A packet start wins over a lock request in the same cycle, and so does an expiry.
+  // A packet start wins over a lock request in the same cycle, and so does an expiry. The stale answer also leaves
+  // out a bank whose expiry arrives with the answer, as kal_jobq refuses a grant in that cycle, so a tick takes a
+  // bank out of matching and out of the later-slot rule in the same cycle.
   always_comb begin
     state_nxt      = state_r;
     slot_nxt       = slot_r;
@@ -300,15 +302,15 @@ module kal_llr_bank
     newest_nxt     = newest_r;
     lock_valid_nxt = lock_valid_r;
     lock_bank_nxt  = lock_bank_r;
-    lock_stale_nxt = 1'b0;
+    lock_stale_nxt = '0;
 
     for (int b = 0; b < BANKS; b++) begin
       lock_match[b] = state_r[b] == BANK_READY && slot_r[b] == i_lock_slot && !i_expire[b]
           && !(accept_first && take_bank == 1'(b));
       slot_ahead[b] = slot_r[b] - i_lock_slot;
-      if ((state_r[b] == BANK_FILLING || state_r[b] == BANK_READY) && slot_ahead[b] != '0
+      if ((state_r[b] == BANK_FILLING || (state_r[b] == BANK_READY && !i_expire[b])) && slot_ahead[b] != '0
           && !slot_ahead[b][SLOT_W-1]) begin
-        lock_stale_nxt = i_lock_req && !lock_valid_r;
+        lock_stale_nxt[b] = i_lock_req && !lock_valid_r;
       end
       if (i_expire[b] && state_r[b] == BANK_READY) state_nxt[b] = BANK_EXPIRED;
     end
@@ -341,7 +343,7 @@ module kal_llr_bank
       newest_r     <= 1'b1;
       lock_valid_r <= 1'b0;
       lock_bank_r  <= 1'b0;
-      lock_stale_r <= 1'b0;
+      lock_stale_r <= '0;
     end else begin
       state_r      <= state_nxt;
       slot_r       <= slot_nxt;
@@ -357,7 +359,7 @@ module kal_llr_bank
   assign o_lock_valid   = lock_valid_r;
   assign o_lock_bank    = lock_bank_r;
   assign o_lock_cces    = cces_r[lock_bank_r];
-  assign o_lock_stale   = lock_stale_r;
+  assign o_lock_stale   = |(lock_stale_r & ~i_expire);
   assign o_bank_state   = state_r;
   assign o_bank_slot    = slot_r;
   assign o_bank_cces    = cces_r;

@@ -255,7 +255,8 @@ class Encoder:
 
 
 class Banks:
-    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request."""
+    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request, and a stale
+    answer for every bank with a later slot, match or not, that leaves out a bank whose expiry comes with it."""
 
     def __init__(self):
         self.state = [BANK_EMPTY, BANK_EMPTY]
@@ -265,7 +266,7 @@ class Banks:
         self.order = 0
         self.lock_valid = 0
         self.lock_bank = 0
-        self.stale = 0
+        self.later = [0, 0]
         self.expire = [0, 0]
         self.expire_next = [0, 0]
         self.expire_at_grant = set()  # banks whose next grant comes with their expiry pulse
@@ -279,6 +280,10 @@ class Banks:
 
     def expire_bank(self, bank):
         self.expire_next[bank] = 1
+
+    @property
+    def stale(self):
+        return int(any(self.later[b] and not self.expire[b] for b in range(2)))
 
     def drive(self, dut):
         dut.i_lock_valid.value = self.lock_valid
@@ -296,20 +301,20 @@ class Banks:
         expire_next = self.expire_next
         if not req:
             self.lock_valid = 0
-            self.stale = 0
+            self.later = [0, 0]
         elif not self.lock_valid:
             matches = [b for b in range(2) if self.state[b] == BANK_READY and self.slot[b] == slot
                        and not self.expire[b]]
+            self.later = [int(self.state[b] in (BANK_FILLING, BANK_READY) and
+                              1 <= (self.slot[b] - slot) % 65536 <= 32767) for b in range(2)]
             if matches:
                 self.lock_valid = 1
                 self.lock_bank = max(matches, key=lambda b: self.completed[b])
-                self.stale = 0
                 if self.lock_bank in self.expire_at_grant:
                     self.expire_at_grant.discard(self.lock_bank)
                     expire_next[self.lock_bank] = 1
-            else:
-                self.stale = int(any(self.state[b] in (BANK_FILLING, BANK_READY) and
-                                     1 <= (self.slot[b] - slot) % 65536 <= 32767 for b in range(2)))
+        else:
+            self.later = [0, 0]
         self.expire = expire_next
         self.expire_next = [0, 0]
 
@@ -931,6 +936,47 @@ async def jobq_expiry_at_first_lock(dut):
     job = env.search.jobs[0]
     assert job["bank"] == 1 and not job["deadline_seen"] and env.retired[1]["deadline"] == 0
     check_decode_result(env, job, 0x26, MODE_PDCCH, 0x79800, env.retired[1])
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_wait_answer_order(dut):
+    """A waiting job's answers meet in one cycle: the WAIT_TICKS expiry wins over a grant, and a grant over a later
+    slot, as at the first lock request."""
+    env = await start(dut, seed=24)
+    write_cands(env, 0x20000, 5, random.Random(24))
+
+    # First request: own bank READY and a later slot FILLING
+    env.banks.ready(0, slot=40)
+    env.banks.filling(1, slot=41)
+    env.post(HIGH, pdcch_desc(0x27, 0x7A400, 0x20000, 5, slot=40))
+    env.enable = 1
+    await env.until(lambda: len(env.retired) == 1, label="first job")
+    assert env.retired[0]["status"] == JOB_OK and len(env.search.jobs) == 1
+
+    # Waiting: the bank becomes READY in the cycle a later slot starts
+    env.banks.state = [BANK_EMPTY, BANK_EMPTY]
+    env.post(HIGH, pdcch_desc(0x28, 0x7A800, 0x20000, 5, slot=50))
+    await env.until(lambda: int(dut.o_waiting.value), label="second job to wait")
+    await env.cycles(10)
+    env.banks.ready(0, slot=50)
+    env.banks.filling(1, slot=51)
+    await env.until(lambda: len(env.retired) == 2, label="second job")
+    assert env.retired[1]["status"] == JOB_OK and len(env.search.jobs) == 2, "the later slot won over the grant"
+    check_decode_result(env, env.search.jobs[1], 0x28, MODE_PDCCH, 0x7A800, env.retired[1])
+
+    # Waiting: the grant comes in the cycle of the WAIT_TICKS expiry
+    env.banks.state = [BANK_EMPTY, BANK_EMPTY]
+    env.post(HIGH, pdcch_desc(0x29, 0x7AC00, 0x20000, 5, slot=60))
+    await env.until(lambda: int(dut.o_waiting.value), label="third job to wait")
+    env.tick = 1
+    await env.cycles(20)
+    assert env.wait_timer == 1
+    env.tick = 1
+    env.banks.ready(0, slot=60)
+    await env.drain()
+    assert env.retired[2]["status"] == JOB_STALE_SLOT and len(env.search.jobs) == 2, "the grant won over the expiry"
+    check_header_only(env, 0x29, JOB_STALE_SLOT, MODE_PDCCH, 0x7AC00, attempts=5)
     env.finish_checks()
 
 
