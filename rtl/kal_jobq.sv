@@ -430,6 +430,7 @@ module kal_jobq
   logic                             expire_locked;
   logic                             lock_grant;
   logic                             lock_refused;
+  logic                             deadline_stop;
   logic                             high_accept;
   logic                             low_accept;
   logic                             wrote_high_r;  // the writer's last job came from the high ring
@@ -446,6 +447,9 @@ module kal_jobq
   // releases the lock. The bank is EXPIRED by the next request and takes no part in matching.
   assign lock_grant = i_lock_valid && !lock_drop_r && !i_bank_expire[i_lock_bank];
   assign lock_refused = i_lock_valid && !lock_drop_r && i_bank_expire[i_lock_bank];
+
+  // A deadline counts only when it reaches kal_srch ahead of an abort
+  assign deadline_stop = o_srch_deadline && !high_abort;
 
   // Work order at a job boundary: a locked high-ring job, then a new high-ring descriptor, then a new
   // low-ring descriptor. A high-ring job still handing its result to the writer holds back a low-ring fetch
@@ -665,7 +669,7 @@ module kal_jobq
           high_entry_nxt.counts = i_srch_status_count;
           high_entry_nxt.cycles = cycles_r;
           high_entry_nxt.from_srch = 1'b1;
-          high_entry_nxt.deadline  = (deadline_seen_r || o_srch_deadline) &&
+          high_entry_nxt.deadline  = (deadline_seen_r || deadline_stop) &&
               (i_srch_status_count[ATT_SKIPPED] != '0 || i_srch_status_count[ATT_ABORTED] != '0);
         end
       end
@@ -790,7 +794,7 @@ module kal_jobq
       else if (expire_locked && high_r == SLOT_LOCKED) deadline_early_r <= 1'b1;
 
       if (start_high_job) deadline_seen_r <= 1'b0;
-      else if (o_srch_deadline) deadline_seen_r <= 1'b1;
+      else if (deadline_stop) deadline_seen_r <= 1'b1;
 
       lock_drop_r <= lock_refused && (high_r == SLOT_WAIT || engine_r == ENG_DECIDE);
     end

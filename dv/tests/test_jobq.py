@@ -904,6 +904,31 @@ async def jobq_expiry_after_abort(dut):
 
 
 @cocotb.test()
+async def jobq_expiry_with_abort(dut):
+    """A bank that expires in the cycle CTRL.ABORT reaches the running job does not make it a DEADLINE job."""
+    env = await start(dut, seed=22)
+    env.banks.ready(0, slot=6)
+    write_cands(env, 0x20000, 12, random.Random(22))
+    env.search.hold = True
+    env.post(HIGH, pdcch_desc(0x24, 0x78E00, 0x20000, 12, slot=6))
+    env.enable = 1
+    await env.until(lambda: env.search.busy, label="search start")
+    await env.cycles(10)
+
+    # The expiry pulse is driven one cycle after expire_bank, together with the abort
+    env.banks.expire_bank(0)
+    await env.cycles(1)
+    env.abort = 1
+    await env.until(lambda: env.abort_done == 1, label="abort done")
+    job = env.search.jobs[0]
+    assert job["status"] == JOB_ABORTED and job["deadline_seen"], "the scenario needs both in one cycle"
+    assert any(r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED) for r in job["records"])
+    assert env.retired[0]["status"] == JOB_ABORTED
+    assert env.retired[0]["deadline"] == 0, "DEADLINE raised for an expiry in the cycle of the abort"
+    env.finish_checks()
+
+
+@cocotb.test()
 async def jobq_expiry_at_first_lock(dut):
     """A grant that comes with its bank's expiry is refused at a job's first lock request too. The job waits and
     either ends STALE_SLOT or takes another READY bank of its slot after the refused bank's lock is released."""

@@ -256,8 +256,6 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   carries CRC-24. The decoder-core testbench runs that case.
 - The prepare of the next attempt does not hide behind a decode shorter than itself. An AL1 attempt at N=64 decodes in
   129 cycles, and an AL16 prepare after it leaves the core idle for 142 cycles (`make test`, test_srch.py).
-- A job stopped by CTRL.ABORT raises the DEADLINE cause when its bank expires before the job has ended, although the
-  abort skipped its attempts. The cocotb test jobq_expiry_after_abort of test_jobq.py fails on it.
 - In the decoder core's no-CRC test mode, a code at N=512 with more than about 120 non-frozen leaves would exceed the
   1,200-cycle watchdog bound. No top-level mode can start such an attempt.
 - The 62-cycle longest attempt at N=32 is proved only to depth 160. The unbounded proof gives 82 cycles, and both hold
