@@ -456,8 +456,10 @@ module kal_jobq
   // while its ring has more work, because the next high-ring descriptor can only be fetched once that slot
   // is empty.
   logic high_next_held;
+  logic high_granted;
 
   assign high_next_held = high_r == SLOT_FINAL && ring_pending[RING_HIGH];
+  assign high_granted   = high_r == SLOT_WAIT && lock_grant;
 
   always_comb begin
     start_high_job = 1'b0;
@@ -468,7 +470,8 @@ module kal_jobq
         start_high_job = srch_free && !high_abort;
       end else if (high_r == SLOT_EMPTY && fetch_open && ring_pending[RING_HIGH]) begin
         fetch_high = 1'b1;
-      end else if (low_r == SLOT_EMPTY && fetch_open && ring_pending[RING_LOW] && i_uci_idle && !high_next_held) begin
+      end else if (low_r == SLOT_EMPTY && fetch_open && ring_pending[RING_LOW] && i_uci_idle && !high_next_held &&
+                   !high_granted) begin
         fetch_low = 1'b1;
       end
     end

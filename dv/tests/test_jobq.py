@@ -112,6 +112,7 @@ class Search:
     def start(self, job):
         self.busy = True
         self.job = job
+        self.job["start_cycle"] = self.env.cycle
         self.remaining = 30 + 4 * job["cand_count"] + self.env.rng.randrange(20)
         self.cand_idx = 0
         self.cand_read = []
@@ -1002,6 +1003,29 @@ async def jobq_wait_answer_order(dut):
     await env.drain()
     assert env.retired[2]["status"] == JOB_STALE_SLOT and len(env.search.jobs) == 2, "the grant won over the expiry"
     check_header_only(env, 0x29, JOB_STALE_SLOT, MODE_PDCCH, 0x7AC00, attempts=5)
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_wait_grant_before_uci(dut):
+    """A waiting job goes ahead of a low-ring descriptor that becomes pending in the cycle its grant arrives."""
+    env = await start(dut, seed=25)
+    write_cands(env, 0x20000, 3, random.Random(25))
+    env.ram.write(0x30000, bytes(8 * 4))
+    env.post(HIGH, pdcch_desc(0x2A, 0x7B400, 0x20000, 3, slot=70))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    await env.cycles(10)
+    env.banks.ready(0, slot=70)
+    await env.cycles(1)
+    posted = env.cycle
+    env.post(LOW, uci_desc(0x2B, 0x7B800, 0x30000, 100, 300))
+    await env.drain()
+    uci_read = [r[2] for r in env.reads if r[0] == RING_BASE[LOW]][0]
+    started = env.search.jobs[0]["start_cycle"]
+    assert started < uci_read, f"UCI descriptor read at cycle {uci_read} before the decode job started at {started}"
+    assert started - posted <= 3, f"decode job started {started - posted} cycles after its grant"
+    assert [r["status"] for r in env.retired] == [JOB_OK, JOB_OK]
     env.finish_checks()
 
 
