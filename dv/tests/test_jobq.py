@@ -134,6 +134,7 @@ class Search:
         self.counts = [statuses.count(s) for s in range(ATT_STATUSES)]
         self.busy = False
         self.done_pulse = True
+        self.job["end_cycle"] = self.env.cycle
         self.job["records"] = self.records
         self.job["hits"] = self.hits
         self.job["status"] = status
@@ -1026,6 +1027,40 @@ async def jobq_wait_grant_before_uci(dut):
     assert started < uci_read, f"UCI descriptor read at cycle {uci_read} before the decode job started at {started}"
     assert started - posted <= 3, f"decode job started {started - posted} cycles after its grant"
     assert [r["status"] for r in env.retired] == [JOB_OK, JOB_OK]
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_locked_behind_uci(dut):
+    """A job whose bank becomes READY while a UCI job holds the engine keeps the bank locked until kal_srch reports
+    it done, and an expiry while it waits for the engine reaches kal_srch with the job's start."""
+    env = await start(dut, seed=26)
+    write_cands(env, 0x20000, 8, random.Random(26))
+    env.ram.write(0x30000, bytes(8 * 27))
+    env.post(HIGH, pdcch_desc(0x2C, 0x7BC00, 0x20000, 8, slot=80))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    env.post(LOW, uci_desc(0x2D, 0x7C400, 0x30000, 300, 1000))
+    await env.until(lambda: env.encoder.busy, label="UCI encode start")
+    env.banks.ready(0, slot=80)
+    await env.until(lambda: env.banks.lock_valid, limit=5, label="grant")
+    granted = env.cycle
+    await env.cycles(5)
+    assert not int(dut.o_waiting.value) and int(dut.o_lock_req.value) and not env.search.jobs
+    env.banks.expire_bank(0)
+    await env.cycles(5)
+    assert env.encoder.busy, "the UCI job ended before the expiry"
+    await env.drain()
+
+    job = env.search.jobs[0]
+    done = [r["cycle"] for r in env.retired if r["ring"] == HIGH][0]
+    assert job["start_cycle"] > env.encoder.done_cycle and job["deadline_seen"]
+    held = env.lock_requests[granted - 1:job["end_cycle"]]
+    assert all(held), "the lock request dropped between the grant and the end of the job"
+    assert not any(env.lock_requests[job["end_cycle"] + 1:done]), "the lock was kept after kal_srch reported done"
+    high = [r for r in env.retired if r["ring"] == HIGH][0]
+    assert high["status"] == JOB_OK
+    assert high["deadline"] == int(any(r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED) for r in job["records"]))
     env.finish_checks()
 
 
