@@ -1,11 +1,6 @@
 // AXI4 read engine that splits one linear read into INCR bursts of at most 16 beats inside 4 KB pages.
 module kal_axi_rd
   import kal_jobq_pkg::*;
-  import kal_regs_pkg::RINGS;
-  import kal_regs_pkg::RING_HIGH;
-  import kal_regs_pkg::RING_LOW;
-  import kal_regs_pkg::RING_IDX_W;
-  import kal_regs_pkg::JOB_CYCLES_W;
 (
     input logic clk,
     input logic rst_n,

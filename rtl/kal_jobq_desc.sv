@@ -2,11 +2,7 @@
 module kal_jobq_desc
   import kal_pkg::*;
   import kal_jobq_pkg::*;
-  import kal_regs_pkg::RINGS;
   import kal_regs_pkg::RING_HIGH;
-  import kal_regs_pkg::RING_LOW;
-  import kal_regs_pkg::RING_IDX_W;
-  import kal_regs_pkg::JOB_CYCLES_W;
 (
     input logic [DESC_BEATS*AXI_DATA_W-1:0] i_desc,
     input logic                             i_ring,

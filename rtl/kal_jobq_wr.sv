@@ -3,8 +3,6 @@ module kal_jobq_wr
   import kal_pkg::*;
   import kal_jobq_pkg::*;
   import kal_regs_pkg::RINGS;
-  import kal_regs_pkg::RING_HIGH;
-  import kal_regs_pkg::RING_LOW;
   import kal_regs_pkg::RING_IDX_W;
   import kal_regs_pkg::JOB_CYCLES_W;
 (
