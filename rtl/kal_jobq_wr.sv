@@ -341,6 +341,59 @@ module kal_jobq_wr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // W beats of each burst against its awlen. Either channel may run ahead, so the lengths of both are kept per
+  // burst of the record. A record has at most 20 bursts, and the writer takes the next job only after the last
+  // response, so the burst numbers restart at each job.
+  localparam int unsigned CHECK_BURSTS = 32;
+  localparam int unsigned CHECK_IDX_W = 5;
+
+  logic [CHECK_BURSTS-1:0][AXI_LEN_W-1:0] check_awlen_r;
+  logic [CHECK_BURSTS-1:0][AXI_LEN_W-1:0] check_wlen_r;
+  logic [ CHECK_IDX_W-1:0]                check_aw_count_r;
+  logic [ CHECK_IDX_W-1:0]                check_w_count_r;
+  logic [   AXI_LEN_W-1:0]                check_w_beats_r;  // beats of the open W burst before this cycle
+  logic                                   check_len_known;
+  logic [   AXI_LEN_W-1:0]                check_len;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept) begin
+      check_aw_count_r <= '0;
+      check_w_count_r  <= '0;
+      check_w_beats_r  <= '0;
+    end else begin
+      if (aw_fire) begin
+        check_awlen_r[check_aw_count_r] <= m_axi_awlen;
+        check_aw_count_r                <= check_aw_count_r + 1'b1;
+      end
+      if (w_fire && m_axi_wlast) begin
+        check_wlen_r[check_w_count_r] <= check_w_beats_r;
+        check_w_count_r               <= check_w_count_r + 1'b1;
+        check_w_beats_r               <= '0;
+      end else if (w_fire) begin
+        check_w_beats_r <= check_w_beats_r + 1'b1;
+      end
+    end
+  end
+
+  assign check_len_known = check_w_count_r < check_aw_count_r || (aw_fire && check_w_count_r == check_aw_count_r);
+  assign check_len = check_w_count_r < check_aw_count_r ? check_awlen_r[check_w_count_r] : m_axi_awlen;
+
+  a_w_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && check_len_known |->
+      m_axi_wlast == (check_w_beats_r == check_len));
+
+  a_w_burst_open :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && check_aw_count_r == check_w_count_r |->
+      check_w_beats_r <= m_axi_awlen);
+
+  a_aw_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && check_aw_count_r < check_w_count_r |->
+      m_axi_awlen == check_wlen_r[check_aw_count_r]);
+
+  a_burst_count :
+  assert property (@(posedge clk) disable iff (!rst_n) check_aw_count_r < CHECK_IDX_W'(CHECK_BURSTS - 1) &&
+      check_w_count_r < CHECK_IDX_W'(CHECK_BURSTS - 1));
+
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
