@@ -174,13 +174,17 @@ its last packet and its CCE count. We record which bank completed last, which
 serves both the "not filled last" rule and the "older READY bank" rule,
 because a new packet is only placed while no bank is filling.
 
-kal_srch holds the bank of its running job through a lock. A lock request
-with the job's slot locks the READY bank of that slot in the next cycle, the
-newer one when both match. While locked, the bank is shown as in use and no
-packet may take it, so a packet that needs it waits with ``tready`` low. A
-packet start and an expiry both win over a lock request for the same bank in
+kal_jobq holds the bank of a decode job through a lock, from the grant until
+kal_srch reports the job done, also while the job waits for the engine. A lock
+request with the job's slot locks the READY bank of that slot in the next
+cycle, the newer one when both match. While locked, the bank is shown as in use
+and no packet may take it, so a packet that needs it waits with ``tready`` low.
+A packet start and an expiry both win over a lock request for the same bank in
 the same cycle. The lock port also reports a stale slot when a FILLING or
-READY bank carries a later slot number (modular distance 1 to 32,767).
+READY bank carries a later slot number (modular distance 1 to 32,767). The
+stale answer is kept per bank and leaves out a bank whose expiry pulse arrives
+with it, because kal_jobq refuses a grant in that cycle too. A tick then takes
+a bank out of matching and out of the later-slot rule in the same cycle.
 
 Read-out
 ~~~~~~~~
@@ -1086,7 +1090,7 @@ takes them only while ENABLE and BUSY are 0.
    * - CAND
      - Candidate list read into the 48 x 64-bit buffer (PDCCH only)
    * - MATCH, DECIDE
-     - Lock request to kal_llr_in and, one cycle later, its answer. A granted lock makes the job locked, a later slot ends it STALE_SLOT, otherwise it waits and starts the WAIT_TICKS timer
+     - Lock request to kal_llr_in and, one cycle later, its answer. A granted lock makes the job locked, a later slot ends it STALE_SLOT, otherwise it waits and starts the WAIT_TICKS timer. A grant whose bank's expiry pulse arrives with it is refused
    * - SRCH
      - kal_srch runs the job on the locked bank
    * - PAY
@@ -1095,9 +1099,20 @@ takes them only while ENABLE and BUSY are 0.
      - kal_enc encodes until its packet is buffered
 
 A waiting job leaves the wait at the first of a granted lock, an
-``o_wait_expire`` pulse, a stale indication or an abort. When the wait timer
-expires in the cycle a lock is granted, the job ends STALE_SLOT, which gives
-the tick-first order of section Concurrency.
+``o_wait_expire`` pulse, a stale indication or an abort. In one cycle the abort
+goes first, then the wait expiry, the grant and the stale indication, as in
+DECIDE. A grant is refused when the expiry pulse of its bank arrives in the same
+cycle, which is the cycle after the expiring tick. kal_jobq then drops its lock
+request for one cycle so that kal_llr_in releases the lock, and the next
+request finds the bank EXPIRED. Only a grant that arrives while the job is not
+yet locked can be refused. A locked job keeps its bank and takes the expiry as
+its deadline.
+
+A grant reaches a waiting job in the second cycle after the ``tlast``
+handshake of its bank, and the job is locked one cycle later. The grant holds
+back a low-ring fetch in its own cycle, so the engine stays free for the
+locked job. A low-ring fetch can still start one cycle earlier, in the cycle
+kal_llr_in makes the match, as the specification allows.
 
 We count CYCLES from ``i_job_start`` of kal_srch for a decode job and from the
 start of the payload read for a UCI job, to the final status. A job that ends
@@ -1112,7 +1127,9 @@ kal_jobq passes the expiry pulse of the locked bank to kal_srch as
 ``i_deadline``. A bank can expire after its lock was granted but before the
 job starts, so such a pulse is held and given in the cycle after
 ``i_job_start``. The job's DEADLINE flag is set when a deadline pulse reached
-kal_srch and the job has at least one SKIPPED or ABORTED attempt.
+kal_srch before the abort level and the job has at least one SKIPPED or
+ABORTED attempt. A pulse in the cycle of the abort or later is ignored for the
+flag, because the abort has already stopped the job.
 
 An abort pulse from kal_regs marks every job held in a slot that is not yet
 final. Each marked job ends at the end of its current phase as the

@@ -299,6 +299,10 @@ the engine takes work in this order:
 3. the next low-ring descriptor, if the low ring is not empty and the previous
    UCI packet has left ``m_axis_uci``.
 
+A waiting job takes its place under item 1 from the second cycle after the
+``tlast`` handshake of its bank's packet. A low-ring descriptor fetched in the
+cycle before goes ahead of it.
+
 A PDCCH job with a candidate count of 0 and a job that is malformed do not wait
 for a bank. They end at once and write their header.
 
@@ -657,7 +661,8 @@ Banks and logs
 
 BANKn_STATUS shows bank n. STATE is 0 EMPTY (not filled since reset),
 1 FILLING, 2 READY or 3 EXPIRED. SLOT is the slot number of the last packet
-that started on the bank. IN_USE is 1 while a running job reads the bank.
+that started on the bank. IN_USE is 1 while a decode job holds the bank
+(section Matching and stale slots).
 TICKS_LEFT is the number of slot ticks until the bank expires while it is
 READY, and 0 otherwise. CCES is the number of complete CCEs received, 0 to 128.
 
@@ -1151,7 +1156,7 @@ The packet's first beat picks its bank:
 1. if both banks are EMPTY or EXPIRED and neither is in use, the bank that was
    not filled last (bank 0 after reset);
 2. otherwise, a bank that is EMPTY or EXPIRED and not in use;
-3. otherwise, the older READY bank if no running job reads it.
+3. otherwise, the older READY bank if no decode job holds it.
 
 ``s_axis_llr_tready`` is low on a first beat while no bank can be taken. Within
 a packet it is high on every beat.
@@ -1161,8 +1166,9 @@ Deadline
 
 A READY bank expires at the DEADLINE_TICKS-th slot tick after its ``tlast``
 beat. A tick in the cycle of the ``tlast`` handshake does not count. Expiry is
-tied to the data, not to the time a job was posted. When the bank of a running
-job expires, the job has reached its deadline:
+tied to the data, not to the time a job was posted. When the bank that a job
+holds expires, the job has reached its deadline, also if it has not started
+yet:
 
 - the attempt in decode stops within 16 cycles and is ABORTED;
 - attempts that have a status keep it (MALFORMED, ALL_ZERO and ERASED are final
@@ -1179,7 +1185,9 @@ Matching and stale slots
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A decode job matches a READY bank whose slot number equals the job's SLOT. If
-both banks match, the job takes the one completed last. A job that does not
+both banks match, the job takes the one completed last. From then on the job
+holds the bank until its last attempt has ended, also while it waits for the
+engine behind another job, and no packet can take the bank. A job that does not
 match waits and starts counting slot ticks. It ends with STALE_SLOT, with every
 attempt SKIPPED, at the first of:
 
@@ -1191,6 +1199,14 @@ The second rule also covers a later packet that started before the job was
 fetched. EXPIRED and EMPTY banks take no part in matching or in the later-slot
 rule. A job that reaches the head after its bank expired therefore ends
 STALE_SLOT at the next later packet or after WAIT_TICKS ticks.
+
+A waiting job can match its bank from the cycle after the bank's ``tlast``
+handshake. A slot tick that expires a bank takes it out of matching and out of
+the later-slot rule in the tick's own cycle. A job that would match the bank in
+that cycle does not match it and goes on waiting, while a job that matched it
+in an earlier cycle holds it and reaches its deadline. When other events meet
+in one cycle, the WAIT_TICKS-th tick wins over a match, and a match wins over a
+later slot.
 
 Decode arithmetic
 -----------------
@@ -1557,9 +1573,11 @@ follows.
      - The attempt keeps its outcome
    * - Slot tick in the cycle of a ``tlast`` handshake
      - The tick does not count toward that bank's deadline. For a job waiting on that slot the tick counts first, so a WAIT_TICKS-th tick ends the job STALE_SLOT
-   * - Slot tick that expires a bank in the cycle a waiting job would match it
-     - The expiry wins and the job does not match
-   * - Packet that needs a bank a running job reads
+   * - Slot tick that expires a bank in the cycle a job would match it, WAIT_TICKS-th tick or later slot in the cycle of a match
+     - As listed in section Matching and stale slots
+   * - Slot tick that expires the bank of a running job in or after the cycle in which CTRL.ABORT takes effect
+     - The DEADLINE cause is not raised for the job
+   * - Packet that needs a bank a decode job holds
      - ``tready`` stays low on the first beat until the job's last attempt has ended
    * - Two jobs with the same slot
      - They run one after the other on the same bank while it is READY

@@ -94,8 +94,12 @@ Only the hardest units have a testbench of their own. The harness tops
        read errors on each descriptor beat and on job reads, result write
        errors, stale slot, deadline, abort of running and waiting jobs, UCI
        stall, random AXI4 backpressure, the result writer's turn in both
-       directions, reset.
-     - 1 to 14, 16, 17
+       directions, reset. The lock and deadline rules: a grant refused for its
+       bank's expiry at the first request and while waiting, an expiry in and
+       after the cycle of an abort, the order of a waiting job's answers, a
+       grant against a low-ring fetch in the same cycle, and a job locked
+       behind a UCI job whose bank expires before it starts.
+     - 1 to 14, 16 to 18, 21 to 26
    * - test_llr_in.py
      - kal_llr_in
      - Read-out normalization against the model, erasure and all-zero
@@ -684,7 +688,8 @@ i of a ring carries the tag {ring, i mod 8} and a result address derived
 from it, at most 2 candidates and UCI payloads of at most 128 bits. kal_srch
 ends a job within 6 cycles with ATTEMPTS = CAND_COUNT, kal_enc buffers a
 packet within 4 cycles and the packet leaves the port within 4 more, and a
-waiting job sees its bank, a later slot or the wait limit within 4 cycles.
+waiting job sees a grant it can take, a later slot or the wait limit within 4
+cycles. Grants that come with their bank's expiry are refused and do not count.
 
 .. list-table::
    :header-rows: 1

@@ -256,6 +256,10 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   carries CRC-24. The decoder-core testbench runs that case.
 - The prepare of the next attempt does not hide behind a decode shorter than itself. An AL1 attempt at N=64 decodes in
   129 cycles, and an AL16 prepare after it leaves the core idle for 142 cycles (`make test`, test_srch.py).
+- A decode job keeps its bank, with IN_USE set and `tready` low on a first beat that needs the bank, until kal_srch
+  reports the job done. The specification releases the bank when the last attempt has ended, which is earlier by the
+  time kal_srch takes to settle the job, mostly its count pass of one attempt record per cycle. kal_jobq has no signal
+  for the end of the last attempt, so kal_srch would have to provide one.
 - In the decoder core's no-CRC test mode, a code at N=512 with more than about 120 non-frozen leaves would exceed the
   1,200-cycle watchdog bound. No top-level mode can start such an attempt.
 - The 62-cycle longest attempt at N=32 is proved only to depth 160. The unbounded proof gives 82 cycles, and both hold
