@@ -112,6 +112,7 @@ class Search:
     def start(self, job):
         self.busy = True
         self.job = job
+        self.job["start_cycle"] = self.env.cycle
         self.remaining = 30 + 4 * job["cand_count"] + self.env.rng.randrange(20)
         self.cand_idx = 0
         self.cand_read = []
@@ -133,6 +134,7 @@ class Search:
         self.counts = [statuses.count(s) for s in range(ATT_STATUSES)]
         self.busy = False
         self.done_pulse = True
+        self.job["end_cycle"] = self.env.cycle
         self.job["records"] = self.records
         self.job["hits"] = self.hits
         self.job["status"] = status
@@ -255,7 +257,8 @@ class Encoder:
 
 
 class Banks:
-    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request."""
+    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request, and a stale
+    answer for every bank with a later slot, match or not, that leaves out a bank whose expiry comes with it."""
 
     def __init__(self):
         self.state = [BANK_EMPTY, BANK_EMPTY]
@@ -265,9 +268,10 @@ class Banks:
         self.order = 0
         self.lock_valid = 0
         self.lock_bank = 0
-        self.stale = 0
+        self.later = [0, 0]
         self.expire = [0, 0]
         self.expire_next = [0, 0]
+        self.expire_at_grant = set()  # banks whose next grant comes with their expiry pulse
 
     def ready(self, bank, slot, cces=128):
         self.order += 1
@@ -278,6 +282,10 @@ class Banks:
 
     def expire_bank(self, bank):
         self.expire_next[bank] = 1
+
+    @property
+    def stale(self):
+        return int(any(self.later[b] and not self.expire[b] for b in range(2)))
 
     def drive(self, dut):
         dut.i_lock_valid.value = self.lock_valid
@@ -292,20 +300,24 @@ class Banks:
                 self.state[bank] = BANK_EXPIRED
         req = int(dut.o_lock_req.value)
         slot = int(dut.o_lock_slot.value)
+        expire_next = self.expire_next
         if not req:
             self.lock_valid = 0
-            self.stale = 0
+            self.later = [0, 0]
         elif not self.lock_valid:
             matches = [b for b in range(2) if self.state[b] == BANK_READY and self.slot[b] == slot
                        and not self.expire[b]]
+            self.later = [int(self.state[b] in (BANK_FILLING, BANK_READY) and
+                              1 <= (self.slot[b] - slot) % 65536 <= 32767) for b in range(2)]
             if matches:
                 self.lock_valid = 1
                 self.lock_bank = max(matches, key=lambda b: self.completed[b])
-                self.stale = 0
-            else:
-                self.stale = int(any(self.state[b] in (BANK_FILLING, BANK_READY) and
-                                     1 <= (self.slot[b] - slot) % 65536 <= 32767 for b in range(2)))
-        self.expire = self.expire_next
+                if self.lock_bank in self.expire_at_grant:
+                    self.expire_at_grant.discard(self.lock_bank)
+                    expire_next[self.lock_bank] = 1
+        else:
+            self.later = [0, 0]
+        self.expire = expire_next
         self.expire_next = [0, 0]
 
 
@@ -333,6 +345,7 @@ class Env:
         self.fetch_errors = []
         self.steps = {HIGH: 0, LOW: 0}
         self.abort_done = 0
+        self.lock_requests = []  # o_lock_req per cycle, index cycle - 1
         self.reads = []
         self.writes = []
         self.errors = []
@@ -412,6 +425,7 @@ class Env:
         dut = self.dut
         self.abort = 0
         self.cycle += 1
+        self.lock_requests.append(int(dut.o_lock_req.value))
         if not int(dut.rst_n.value):
             for name in ("m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready"):
                 if int(getattr(dut, name).value):
@@ -833,6 +847,220 @@ async def jobq_deadline(dut):
     assert env.retired[0]["deadline"] == int(any(r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED)
                                                  for r in env.search.jobs[0]["records"]))
     assert env.search.jobs[0]["deadline_seen"]
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_expiry_at_wait_lock(dut):
+    """A waiting job whose bank expires in the cycle its lock is granted either does not match and ends STALE_SLOT, or
+    runs with the deadline. It never runs on the expired bank as if nothing had happened."""
+    env = await start(dut, seed=18)
+    write_cands(env, 0x20000, 6, random.Random(18))
+    env.post(HIGH, pdcch_desc(0x22, 0x78800, 0x20000, 6, slot=12))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    await env.cycles(10)
+
+    # The packet ends and the first tick comes one cycle later, so the lock and the expiry pulse share a cycle
+    env.banks.ready(0, slot=12)
+    env.banks.expire_bank(0)
+    await env.cycles(40)
+    assert env.banks.state[0] == BANK_EXPIRED
+    if not env.search.jobs:
+        for _ in range(2):
+            env.tick = 1
+            await env.cycles(30)
+    await env.drain()
+    if env.search.jobs:
+        assert env.search.jobs[0]["deadline_seen"], "the job ran on its expired bank without a deadline"
+        assert env.retired[0]["status"] == JOB_OK
+    else:
+        assert env.retired[0]["status"] == JOB_STALE_SLOT
+        check_header_only(env, 0x22, JOB_STALE_SLOT, MODE_PDCCH, 0x78800, attempts=6)
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_expiry_after_abort(dut):
+    """A bank that expires after CTRL.ABORT has stopped the running job does not make it a DEADLINE job."""
+    env = await start(dut, seed=21)
+    env.banks.ready(0, slot=5)
+    write_cands(env, 0x20000, 12, random.Random(21))
+    env.search.hold = True
+    env.post(HIGH, pdcch_desc(0x23, 0x78C00, 0x20000, 12, slot=5))
+    env.enable = 1
+    await env.until(lambda: env.search.busy, label="search start")
+    await env.cycles(10)
+
+    # The abort reaches kal_srch one cycle ahead of the expiry pulse, before the job has reported its end
+    env.abort = 1
+    env.banks.expire_bank(0)
+    await env.until(lambda: env.abort_done == 1, label="abort done")
+    job = env.search.jobs[0]
+    assert not job["deadline_seen"] and job["status"] == JOB_ABORTED
+    stopped = [r for r in job["records"] if r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED)]
+    assert stopped, "the stand-in left no attempt to skip"
+    assert env.retired[0]["status"] == JOB_ABORTED
+    assert env.retired[0]["deadline"] == 0, "DEADLINE raised for attempts that the abort stopped"
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_expiry_with_abort(dut):
+    """A bank that expires in the cycle CTRL.ABORT reaches the running job does not make it a DEADLINE job."""
+    env = await start(dut, seed=22)
+    env.banks.ready(0, slot=6)
+    write_cands(env, 0x20000, 12, random.Random(22))
+    env.search.hold = True
+    env.post(HIGH, pdcch_desc(0x24, 0x78E00, 0x20000, 12, slot=6))
+    env.enable = 1
+    await env.until(lambda: env.search.busy, label="search start")
+    await env.cycles(10)
+
+    # The expiry pulse is driven one cycle after expire_bank, together with the abort
+    env.banks.expire_bank(0)
+    await env.cycles(1)
+    env.abort = 1
+    await env.until(lambda: env.abort_done == 1, label="abort done")
+    job = env.search.jobs[0]
+    assert job["status"] == JOB_ABORTED and job["deadline_seen"], "the scenario needs both in one cycle"
+    assert any(r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED) for r in job["records"])
+    assert env.retired[0]["status"] == JOB_ABORTED
+    assert env.retired[0]["deadline"] == 0, "DEADLINE raised for an expiry in the cycle of the abort"
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_expiry_at_first_lock(dut):
+    """A grant that comes with its bank's expiry is refused at a job's first lock request too. The job waits and
+    either ends STALE_SLOT or takes another READY bank of its slot after the refused bank's lock is released."""
+    env = await start(dut, seed=23)
+    write_cands(env, 0x20000, 4, random.Random(23))
+    env.banks.ready(0, slot=8)
+    env.banks.expire_at_grant = {0}
+    env.post(HIGH, pdcch_desc(0x25, 0x79400, 0x20000, 4, slot=8))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait after the refused grant")
+    refused = len(env.lock_requests)
+    await env.cycles(20)
+    assert env.banks.state[0] == BANK_EXPIRED and not env.search.jobs
+    assert 0 in env.lock_requests[refused - 2:refused + 4], "the lock request never dropped to release the bank"
+    assert env.lock_requests[-1] == 1 and not env.banks.lock_valid, "the waiting job holds the expired bank"
+    for _ in range(2):
+        env.tick = 1
+        await env.cycles(30)
+    await env.drain()
+    assert [r["status"] for r in env.retired] == [JOB_STALE_SLOT] and not env.search.jobs
+    check_header_only(env, 0x25, JOB_STALE_SLOT, MODE_PDCCH, 0x79400, attempts=4)
+
+    # Two READY banks of the slot: the newer one is refused, the older one is locked after the release
+    env.banks.ready(1, slot=9)
+    env.banks.ready(0, slot=9)
+    env.banks.expire_at_grant = {0}
+    env.post(HIGH, pdcch_desc(0x26, 0x79800, 0x20000, 4, slot=9))
+    await env.drain()
+    assert [r["status"] for r in env.retired] == [JOB_STALE_SLOT, JOB_OK]
+    job = env.search.jobs[0]
+    assert job["bank"] == 1 and not job["deadline_seen"] and env.retired[1]["deadline"] == 0
+    check_decode_result(env, job, 0x26, MODE_PDCCH, 0x79800, env.retired[1])
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_wait_answer_order(dut):
+    """A waiting job's answers meet in one cycle: the WAIT_TICKS expiry wins over a grant, and a grant over a later
+    slot, as at the first lock request."""
+    env = await start(dut, seed=24)
+    write_cands(env, 0x20000, 5, random.Random(24))
+
+    # First request: own bank READY and a later slot FILLING
+    env.banks.ready(0, slot=40)
+    env.banks.filling(1, slot=41)
+    env.post(HIGH, pdcch_desc(0x27, 0x7A400, 0x20000, 5, slot=40))
+    env.enable = 1
+    await env.until(lambda: len(env.retired) == 1, label="first job")
+    assert env.retired[0]["status"] == JOB_OK and len(env.search.jobs) == 1
+
+    # Waiting: the bank becomes READY in the cycle a later slot starts
+    env.banks.state = [BANK_EMPTY, BANK_EMPTY]
+    env.post(HIGH, pdcch_desc(0x28, 0x7A800, 0x20000, 5, slot=50))
+    await env.until(lambda: int(dut.o_waiting.value), label="second job to wait")
+    await env.cycles(10)
+    env.banks.ready(0, slot=50)
+    env.banks.filling(1, slot=51)
+    await env.until(lambda: len(env.retired) == 2, label="second job")
+    assert env.retired[1]["status"] == JOB_OK and len(env.search.jobs) == 2, "the later slot won over the grant"
+    check_decode_result(env, env.search.jobs[1], 0x28, MODE_PDCCH, 0x7A800, env.retired[1])
+
+    # Waiting: the grant comes in the cycle of the WAIT_TICKS expiry
+    env.banks.state = [BANK_EMPTY, BANK_EMPTY]
+    env.post(HIGH, pdcch_desc(0x29, 0x7AC00, 0x20000, 5, slot=60))
+    await env.until(lambda: int(dut.o_waiting.value), label="third job to wait")
+    env.tick = 1
+    await env.cycles(20)
+    assert env.wait_timer == 1
+    env.tick = 1
+    env.banks.ready(0, slot=60)
+    await env.drain()
+    assert env.retired[2]["status"] == JOB_STALE_SLOT and len(env.search.jobs) == 2, "the grant won over the expiry"
+    check_header_only(env, 0x29, JOB_STALE_SLOT, MODE_PDCCH, 0x7AC00, attempts=5)
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_wait_grant_before_uci(dut):
+    """A waiting job goes ahead of a low-ring descriptor that becomes pending in the cycle its grant arrives."""
+    env = await start(dut, seed=25)
+    write_cands(env, 0x20000, 3, random.Random(25))
+    env.ram.write(0x30000, bytes(8 * 4))
+    env.post(HIGH, pdcch_desc(0x2A, 0x7B400, 0x20000, 3, slot=70))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    await env.cycles(10)
+    env.banks.ready(0, slot=70)
+    await env.cycles(1)
+    posted = env.cycle
+    env.post(LOW, uci_desc(0x2B, 0x7B800, 0x30000, 100, 300))
+    await env.drain()
+    uci_read = [r[2] for r in env.reads if r[0] == RING_BASE[LOW]][0]
+    started = env.search.jobs[0]["start_cycle"]
+    assert started < uci_read, f"UCI descriptor read at cycle {uci_read} before the decode job started at {started}"
+    assert started - posted <= 3, f"decode job started {started - posted} cycles after its grant"
+    assert [r["status"] for r in env.retired] == [JOB_OK, JOB_OK]
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_locked_behind_uci(dut):
+    """A job whose bank becomes READY while a UCI job holds the engine keeps the bank locked until kal_srch reports
+    it done, and an expiry while it waits for the engine reaches kal_srch with the job's start."""
+    env = await start(dut, seed=26)
+    write_cands(env, 0x20000, 8, random.Random(26))
+    env.ram.write(0x30000, bytes(8 * 27))
+    env.post(HIGH, pdcch_desc(0x2C, 0x7BC00, 0x20000, 8, slot=80))
+    env.enable = 1
+    await env.until(lambda: int(dut.o_waiting.value), label="job to wait")
+    env.post(LOW, uci_desc(0x2D, 0x7C400, 0x30000, 300, 1000))
+    await env.until(lambda: env.encoder.busy, label="UCI encode start")
+    env.banks.ready(0, slot=80)
+    await env.until(lambda: env.banks.lock_valid, limit=5, label="grant")
+    granted = env.cycle
+    await env.cycles(5)
+    assert not int(dut.o_waiting.value) and int(dut.o_lock_req.value) and not env.search.jobs
+    env.banks.expire_bank(0)
+    await env.cycles(5)
+    assert env.encoder.busy, "the UCI job ended before the expiry"
+    await env.drain()
+
+    job = env.search.jobs[0]
+    done = [r["cycle"] for r in env.retired if r["ring"] == HIGH][0]
+    assert job["start_cycle"] > env.encoder.done_cycle and job["deadline_seen"]
+    held = env.lock_requests[granted - 1:job["end_cycle"]]
+    assert all(held), "the lock request dropped between the grant and the end of the job"
+    assert not any(env.lock_requests[job["end_cycle"] + 1:done]), "the lock was kept after kal_srch reported done"
+    high = [r for r in env.retired if r["ring"] == HIGH][0]
+    assert high["status"] == JOB_OK
+    assert high["deadline"] == int(any(r[0] & 0xF in (ATT_SKIPPED, ATT_ABORTED) for r in job["records"]))
     env.finish_checks()
 
 
