@@ -32,6 +32,18 @@ whole file or folder. A node whose runs are all of other seeds is then
 reported as skipped, with its own seeds in the reason, and pytest fails when
 no run of the session had the seed.
 
+Verilator evaluates the model once at time 0, before cocotb has applied any
+write. In that evaluation each clock's previous value is taken from the
+model's inner copy of the port before the random port value is copied in, so a
+clock whose two random values differ gives a rising edge at time 0. A clocked
+assertion under ``disable iff (!rst_n)`` would then check the random state
+whenever the random ``rst_n`` is 1. To avoid this, the runner adds a step to
+cocotb's start-up (``PYGPI_USERS``) on every Verilator run, which drives
+``clk`` and ``rst_n`` low through VPI ahead of that evaluation. No edge is
+seen before the testbench's clock starts and the design is in reset from time
+0, so every unit and the top level are tested on their own tops without a
+reset harness.
+
 Reference model and peers
 -------------------------
 

@@ -49,6 +49,18 @@ for path in (TESTS_DIR, MODEL_DIR):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
+# Verilator sets each clock's edge detector from the model's inner copy of the clock at the first evaluation, before it
+# copies the random top-level port into it, so two random values that differ make a rising edge at time 0, before the
+# testbench can drive reset. Every Verilator run therefore drives clk and rst_n low through VPI at start-up, ahead of
+# that evaluation and of the first test. The list is the default start-up of cocotb 2.1 with this step added.
+START_UP = (
+    "cocotb_tools._coverage:start_cocotb_library_coverage",
+    "cocotb.logging:_configure",
+    "cocotb._init:init_package_from_simulation",
+    "kal_sim:start_in_reset",
+    "cocotb.regression:_run_regression",
+)
+
 # KAL_SEED replays one seed. Every run of another seed is passed over, conftest.py reports a test that has runs but
 # none of that seed as skipped, and the session fails when no run at all had the seed.
 REPLAY_SEED = os.environ.get("KAL_SEED", "").strip()
@@ -65,6 +77,15 @@ def read_filelist(name):
         if line:
             sources.append(REPO / line)
     return sources
+
+
+def start_in_reset():
+    """Start-up step of the simulator's Python side, run before the first evaluation: clk and rst_n go low."""
+    import cocotb
+    from cocotb.handle import Immediate
+
+    cocotb.top.clk.set(Immediate(0))
+    cocotb.top.rst_n.set(Immediate(0))
 
 
 def _verilator_version():
@@ -222,7 +243,9 @@ def run(name, top, test_module, filelists=(), sources=(), parameters=None, defin
 
     # Under pytest the runner exits on a failing test and raises on a simulator that stops with an error, so both are
     # caught here and the results file and the log decide.
-    seed_plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] if isinstance(runner, Verilator) else []
+    verilator = isinstance(runner, Verilator)
+    seed_plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] if verilator else []
+    start_env = {"PYGPI_USERS": ",".join(START_UP)} if verilator else {}
     exit_code = 0
     stopped = ""
     try:
@@ -235,7 +258,7 @@ def run(name, top, test_module, filelists=(), sources=(), parameters=None, defin
             test_filter=test_filter,
             seed=seed,
             plusargs=[*seed_plusargs, *plusargs],
-            extra_env=dict(extra_env or {}),
+            extra_env={**start_env, **dict(extra_env or {})},
             results_xml=str(results),
             log_file=log,
         )
