@@ -76,8 +76,7 @@ Unit tests
 ----------
 
 Only the hardest units have a testbench of their own. The harness tops
-``kal_cons_tb``, ``kal_enc_tb``, ``kal_list_tb`` and ``kal_srch_tb`` sit in
-``dv/tb``.
+``kal_enc_tb`` and ``kal_srch_tb`` sit in ``dv/tb``.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +122,7 @@ Only the hardest units have a testbench of their own. The harness tops
        codes, the nonzero count, spare-buffer isolation, abort and reset.
      - 11 to 19
    * - test_cons.py
-     - kal_cons_tb
+     - kal_cons
      - Frozen mask, PC positions, leaf classes and CRC order against a
        reference on py3gpp tables, and the double buffer. Both request ports
        are driven. Every build holds a different valid request on the other
@@ -151,7 +150,7 @@ Only the hardest units have a testbench of their own. The harness tops
        with gaps, flush of leaves in flight, reset in traffic.
      - 0x5047, 0x50A1, 0xF105, 0x4E5E
    * - test_list.py
-     - kal_list_tb (L 8 and N 512, L 4 and N 32)
+     - kal_list (L 8 and N 512, L 4 and N 32)
      - Random attempts of every mode and list size, failed path with another
        RNTI, two RNTIs on two paths, near-RNTI shadow, PBCH seed, early stop
        and gate, metric and offset saturation, reset.
@@ -787,10 +786,6 @@ repetition, puncturing, shortening and the random codes at LOG_N_MAX = 8, and
 deduplication cases, the short packet, the abort and the deadline during a
 decode at ATTEMPTS = 12.
 
-The kal_list tests run on the harness ``kal_list_tb``, which holds the unit in
-reset from time 0 until the testbench's first reset, because Verilator
-evaluates the clocked assertions once at time 0 on the random initial state.
-The kal_cons tests run on the harness ``kal_cons_tb`` for the same reason.
 Each kal_list configuration runs on three seeds, each seed in a pytest node of
 its own (``test_list[l8_n512-own]``, ``test_list[l8_n512-0x1157]`` and
 ``test_list[l8_n512-0x2A0B]``, where ``own`` is the simulator seed that the

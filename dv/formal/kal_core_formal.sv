@@ -34,31 +34,12 @@ module kal_core_formal
 
   assign starting = i_start && idle;
 
-  // RESET
-  // In simulation the core is held in reset from time 0 until the first clock edge with rst_n low, because the
-  // clocked assertions are evaluated once at time 0 on the random initial state.
-  logic core_rst_n;
-
-`ifdef SYNTHESIS
-  assign core_rst_n = rst_n;
-`else
-  logic reset_seen;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) reset_seen = 1'b1;
-  end
-
-  assign core_rst_n = rst_n && reset_seen;
-`endif
-
   kal_core #(
       .L        (L),
       .LOG_N_MAX(LOG_N)
   ) dut (
       .clk          (clk),
-      .rst_n        (core_rst_n),
+      .rst_n        (rst_n),
       .i_start      (i_start),
       .i_att        (i_att),
       .i_tables     (tables_r),
@@ -112,7 +93,7 @@ module kal_core_formal
   logic [      3:0] leaves_r;  // leaves decoded in this attempt
 
   always_ff @(posedge clk) begin
-    if (!core_rst_n) begin
+    if (!rst_n) begin
       pending_r    <= 1'b0;
       age_r        <= '0;
       gap_r        <= '0;
@@ -277,16 +258,16 @@ module kal_core_formal
   end
 `else
   // SIMULATION ENVIRONMENT
-  assume property (@(posedge clk) disable iff (!core_rst_n) starting |-> legal_att && legal_tables);
-  assume property (@(posedge clk) disable iff (!core_rst_n) dut.u_list.o_final_valid |-> final_legal);
+  assume property (@(posedge clk) disable iff (!rst_n) starting |-> legal_att && legal_tables);
+  assume property (@(posedge clk) disable iff (!rst_n) dut.u_list.o_final_valid |-> final_legal);
 
   // PROPERTIES
-  assert property (@(posedge clk) disable iff (!core_rst_n) pending_r |-> age_r <= AGE_W'(WATCHDOG));
-  assert property (@(posedge clk) disable iff (!core_rst_n) done |-> result.status != ATT_WATCHDOG);
-  assert property (@(posedge clk) disable iff (!core_rst_n) pending_r |-> age_r <= AGE_W'(LONGEST));
-  assert property (@(posedge clk) disable iff (!core_rst_n) abort_seen_r |-> abort_age_r <= 2'(ABORT_CYCLES));
-  assert property (@(posedge clk) disable iff (!core_rst_n) done |-> pending_r && result.cycles == CYCLE_W'(age_r));
-  assert property (@(posedge clk) disable iff (!core_rst_n) idle == !pending_r || done);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_r |-> age_r <= AGE_W'(WATCHDOG));
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> result.status != ATT_WATCHDOG);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_r |-> age_r <= AGE_W'(LONGEST));
+  assert property (@(posedge clk) disable iff (!rst_n) abort_seen_r |-> abort_age_r <= 2'(ABORT_CYCLES));
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> pending_r && result.cycles == CYCLE_W'(age_r));
+  assert property (@(posedge clk) disable iff (!rst_n) idle == !pending_r || done);
 `endif
 
 endmodule

@@ -372,9 +372,8 @@ class TopEnv:
 
     async def start(self, reset_cycles=5):
         dut = self.dut
-        # reset and tick take effect before the first edge, because the model starts from random state
-        dut.rst_n.value = Immediate(0)
-        dut.i_slot_tick.value = Immediate(0)
+        dut.rst_n.value = 0
+        dut.i_slot_tick.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.axil = LiteManager(dut, self.mismatches, random.Random(f"s_axil {self.seed}"))
         if self.memory == "error":

@@ -481,10 +481,9 @@ def test_cons(log_n_max):
     full = log_n_max == LOG_N_MAX_UL
     kal_sim.run(
         "kal_cons" if full else f"kal_cons_n{log_n_max}",
-        "kal_cons_tb",
+        "kal_cons",
         "test_cons",
         filelists=("kal_cons",),
-        sources=(kal_sim.REPO / "dv" / "tb" / "kal_cons_tb.sv",),
         parameters={"LOG_N_MAX": log_n_max},
         test_filter=None if full else ("construction_matches_reference|repetition_matches_py3gpp_ranking|"
                                         "build_takes_the_pulsing_port_parameters|range_edge_constructions"),
@@ -500,9 +499,9 @@ def test_port_collision(signal):
     lines = [n for n, text in enumerate(rtl, 1) if "assert property" in text and condition in text]
     assert len(lines) == 1, f"kal_cons.sv holds {len(lines)} assertions of {condition}"
     with pytest.raises(AssertionError) as stop:
-        kal_sim.run("kal_cons", "kal_cons_tb", "test_cons", filelists=("kal_cons",),
-                    sources=(kal_sim.REPO / "dv" / "tb" / "kal_cons_tb.sv",), parameters={"LOG_N_MAX": LOG_N_MAX_UL},
-                    test_filter=f"collision_of_{signal}s$", extra_env={"CONS_LOG_N_MAX": str(LOG_N_MAX_UL)})
+        kal_sim.run("kal_cons", "kal_cons", "test_cons", filelists=("kal_cons",),
+                    parameters={"LOG_N_MAX": LOG_N_MAX_UL}, test_filter=f"collision_of_{signal}s$",
+                    extra_env={"CONS_LOG_N_MAX": str(LOG_N_MAX_UL)})
     report = str(stop.value)
     assert re.search(rf"kal_cons\.sv:{lines[0]}:.*Assertion failed", report), f"no stop on line {lines[0]}\n{report}"
     assert f"1 of 1 cocotb tests failed\n  collision_of_{signal}s (SimFailure" in report, report

@@ -366,7 +366,7 @@ def check_state(bench, ref, label):
     assert active == (1 << count) - 1, f"{label}: active {active:#x}, expected {count} paths"
     pm = unpack(bench.value("o_pm"), 12, L_MAX)
     ptr = unpack(bench.value("o_ptr"), 3, L_MAX * ROW_STAGES)
-    decided = unpack(dut.u_list.decided.value.to_unsigned(), K_MAX, L_MAX)
+    decided = unpack(dut.decided.value.to_unsigned(), K_MAX, L_MAX)
     trace = unpack_struct(TRACE_FIELDS, bench.value("o_trace"))
     assert int(dut.o_trace_valid.value) == 1, f"{label}: no trace pulse"
     assert trace["offset"] == ref.offset, f"{label}: offset {trace['offset']} != {ref.offset}"
@@ -798,8 +798,7 @@ async def reset_mid_attempt(dut):
 # RUNNER
 
 
-# The harness holds the list manager in reset from time 0, so every random initial state is a valid start. Each
-# configuration runs on its own seed and two fixed ones, each seed in its own pytest node, and the nodes of a
+# Each configuration runs on its own seed and two fixed ones, each seed in its own pytest node, and the nodes of a
 # configuration share one build.
 CONFIGS = [(L_MAX, 9), (4, 5)]
 EXTRA_SEEDS = (0x1157, 0x2A0B)
@@ -817,10 +816,9 @@ def test_list(paths, log_n_max, seed):
     small = (paths, log_n_max) != (L_MAX, 9)
     kal_sim.run(
         f"kal_list_l{paths}_n{1 << log_n_max}",
-        "kal_list_tb",
+        "kal_list",
         "test_list",
         filelists=("kal_list",),
-        sources=(kal_sim.REPO / "dv" / "tb" / "kal_list_tb.sv",),
         parameters={"L": paths, "LOG_N_MAX": log_n_max},
         extra_env={"LIST_PATHS": str(paths), "LIST_LOG_N_MAX": str(log_n_max)},
         test_filter="random_attempts|offset_saturation|reset_mid_attempt" if small else None,
