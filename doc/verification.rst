@@ -317,10 +317,14 @@ Ring tests
 ``kal_rings_env.py`` watches every ``m_axis_uci`` beat, checks that a stalled
 beat is held unchanged and that every started packet ends with ``tlast``, and
 finds each job's descriptor read, payload or candidate-list read and result
-write in the AXI4 logs. UCI bits are checked against the model and against a
-py3gpp chain of ``nrCRCEncode``, ``nrPolarEncode``, ``nrRateMatchPolar``
-(called with E >= N only) and py3gpp's sub-block interleaver. Pre-freezing, PC
-bits and the channel interleaver are written in the test from 3GPP TS 38.212.
+write in the AXI4 logs. A UCI job retires while its packet may still be on the
+port, so the stream is checked only after STATUS.BUSY and then
+STATUS.UCI_ACTIVE have cleared, and a packet still open 8,192 cycles after
+BUSY cleared fails the test. UCI bits are checked against the model and
+against a py3gpp chain of ``nrCRCEncode``, ``nrPolarEncode``,
+``nrRateMatchPolar`` (called with E >= N only) and py3gpp's sub-block
+interleaver. Pre-freezing, PC bits and the channel interleaver are written in
+the test from 3GPP TS 38.212.
 
 .. list-table::
    :header-rows: 1

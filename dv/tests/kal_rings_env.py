@@ -8,7 +8,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from kal_model import job as J
 from kal_model.job import PdcchJob, UciJob
-from kal_top_env import TopEnv
+from kal_top_env import REGS, TopEnv
+
+UCI_DRAIN_CYCLES = 8_192  # 32 cycles a beat for the longest packet of 256 beats under consumer stalls
 
 # PY3GPP PEER OF THE UCI CHAIN
 
@@ -320,6 +322,11 @@ class RingsEnv(TopEnv):
             if self.cycle - start > timeout:
                 raise self.failure(f"STATUS & 0x{mask:x} never read 0x{value:x} in {timeout} cycles")
             await ClockCycles(self.dut.clk, poll)
+
+    async def wait_uci_sent(self, timeout=UCI_DRAIN_CYCLES):
+        """Waits for STATUS.UCI_ACTIVE to clear. A UCI job buffers its packet before it retires, so once STATUS.BUSY
+        has cleared this means that every packet has left m_axis_uci."""
+        await self.wait_status(REGS["STATUS_UCI_ACTIVE"], 0, timeout=timeout)
 
     async def wait_read(self, address, length, after=0, timeout=50_000):
         start = self.cycle

@@ -414,6 +414,7 @@ async def uci_corners(dut):
         if count % 16 == 15:
             await run_jobs(env, [])
     await run_jobs(env, jobs)
+    await env.wait_uci_sent()
     env.check_uci_stream(jobs)
     env.finish()
 
@@ -584,7 +585,7 @@ async def descriptor_edges(dut):
             await run_jobs(env, [])
     await run_jobs(env, decode + uci + refused)
     # A UCI job retires while its packet may still be on the port.
-    await env.wait_status(REGS["STATUS_UCI_ACTIVE"], 0)
+    await env.wait_uci_sent()
     env.check_uci_stream(uci)
 
     # one count per failed job, none per malformed entry

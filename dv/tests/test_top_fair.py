@@ -124,6 +124,7 @@ async def fairness_run(dut, seed, stalled, fetch_errors=True):
     await env.wait_idle()
     if stalled:
         env.uci.pause = False
+    await env.wait_uci_sent()
     await ClockCycles(dut.clk, 300)
 
     # writer order around the final UCI job
@@ -361,7 +362,7 @@ async def shared_posting_sweep(dut):
         ucis.append(uci)
         order.append((offset, decode.label, uci.label, gaps(env, decode, uci)))
     await env.wait_idle()
-    await ClockCycles(dut.clk, 200)
+    await env.wait_uci_sent()
     for offset, decode, uci, gap in order:
         cocotb.log.info(f"offset {offset:4d}: {decode}, {uci}: {gap}")
     first_after = sorted(g[1] for *_, g in order if g and g[0] == "decode first")
@@ -401,7 +402,7 @@ async def shared_waiting_sweep(dut):
                         f"result at {env.result_cycle(decode, decode.posted)}, UCI payload reads "
                         f"{[env.first_read(u.read_addr, 8, u.posted) for u in batch]}")
     await env.wait_idle()
-    await ClockCycles(dut.clk, 200)
+    await env.wait_uci_sent()
     env.check_results(decodes + ucis)
     env.check_uci_stream(ucis)
     env.finish()
@@ -449,7 +450,7 @@ async def shared_abort_in_build(dut):
         ucis.append(uci)
         await env.write("CTRL", 0)
     await env.wait_idle()
-    await ClockCycles(dut.clk, 200)
+    await env.wait_uci_sent()
     env.check_results(decodes + ucis)
     env.check_uci_stream(ucis)
     env.finish()
@@ -502,7 +503,7 @@ async def shared_deadline_sweep(dut):
         decodes.append(decode)
         ucis.append(uci)
     await env.wait_idle()
-    await ClockCycles(dut.clk, 200)
+    await env.wait_uci_sent()
     env.check_results(decodes + ucis)
     env.check_uci_stream(ucis)
     env.finish()

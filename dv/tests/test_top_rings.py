@@ -212,7 +212,7 @@ async def mixed_run(dut):
     await wait_ring(env, 0, 9, "decode jobs after slot 41")
     await wait_ring(env, 1, 12, "last UCI jobs")
     await env.wait_idle()
-    await ClockCycles(dut.clk, 200)
+    await env.wait_uci_sent()
 
     order, priority, problems = check_service_order(env, high + uci)
     cocotb.log.info("service order: " + ", ".join(job.label.split()[1] for job in order))
@@ -303,7 +303,7 @@ async def uci_coded_bits(dut):
             await wait_ring(env, 1, len(uci), "UCI jobs", timeout=100_000)
     await wait_ring(env, 1, len(uci), "UCI jobs", timeout=100_000)
     await env.wait_idle()
-    await ClockCycles(dut.clk, 100)
+    await env.wait_uci_sent()
     env.check_results()
     env.check_uci_stream(uci)
     sent = sum(job.expected.status == J.JOB_OK for job in uci)
