@@ -32,6 +32,18 @@ whole file or folder. A node whose runs are all of other seeds is then
 reported as skipped, with its own seeds in the reason, and pytest fails when
 no run of the session had the seed.
 
+Verilator evaluates the model once at time 0, before cocotb has applied any
+write. In that evaluation each clock's previous value is taken from the
+model's inner copy of the port before the random port value is copied in, so a
+clock whose two random values differ gives a rising edge at time 0. A clocked
+assertion under ``disable iff (!rst_n)`` would then check the random state
+whenever the random ``rst_n`` is 1. To avoid this, the runner adds a step to
+cocotb's start-up (``PYGPI_USERS``) on every Verilator run, which drives
+``clk`` and ``rst_n`` low through VPI ahead of that evaluation. No edge is
+seen before the testbench's clock starts and the design is in reset from time
+0, so every unit and the top level are tested on their own tops without a
+reset harness.
+
 Reference model and peers
 -------------------------
 
@@ -64,8 +76,7 @@ Unit tests
 ----------
 
 Only the hardest units have a testbench of their own. The harness tops
-``kal_cons_tb``, ``kal_enc_tb``, ``kal_list_tb`` and ``kal_srch_tb`` sit in
-``dv/tb``.
+``kal_enc_tb`` and ``kal_srch_tb`` sit in ``dv/tb``.
 
 .. list-table::
    :header-rows: 1
@@ -115,7 +126,7 @@ Only the hardest units have a testbench of their own. The harness tops
        codes, the nonzero count, spare-buffer isolation, abort and reset.
      - 11 to 19
    * - test_cons.py
-     - kal_cons_tb
+     - kal_cons
      - Frozen mask, PC positions, leaf classes and CRC order against a
        reference on py3gpp tables, and the double buffer. Both request ports
        are driven. Every build holds a different valid request on the other
@@ -143,7 +154,7 @@ Only the hardest units have a testbench of their own. The harness tops
        with gaps, flush of leaves in flight, reset in traffic.
      - 0x5047, 0x50A1, 0xF105, 0x4E5E
    * - test_list.py
-     - kal_list_tb (L 8 and N 512, L 4 and N 32)
+     - kal_list (L 8 and N 512, L 4 and N 32)
      - Random attempts of every mode and list size, failed path with another
        RNTI, two RNTIs on two paths, near-RNTI shadow, PBCH seed, early stop
        and gate, metric and offset saturation, reset.
@@ -310,10 +321,14 @@ Ring tests
 ``kal_rings_env.py`` watches every ``m_axis_uci`` beat, checks that a stalled
 beat is held unchanged and that every started packet ends with ``tlast``, and
 finds each job's descriptor read, payload or candidate-list read and result
-write in the AXI4 logs. UCI bits are checked against the model and against a
-py3gpp chain of ``nrCRCEncode``, ``nrPolarEncode``, ``nrRateMatchPolar``
-(called with E >= N only) and py3gpp's sub-block interleaver. Pre-freezing, PC
-bits and the channel interleaver are written in the test from 3GPP TS 38.212.
+write in the AXI4 logs. A UCI job retires while its packet may still be on the
+port, so the stream is checked only after STATUS.BUSY and then
+STATUS.UCI_ACTIVE have cleared, and a packet still open 8,192 cycles after
+BUSY cleared fails the test. UCI bits are checked against the model and
+against a py3gpp chain of ``nrCRCEncode``, ``nrPolarEncode``,
+``nrRateMatchPolar`` (called with E >= N only) and py3gpp's sub-block
+interleaver. Pre-freezing, PC bits and the channel interleaver are written in
+the test from 3GPP TS 38.212.
 
 .. list-table::
    :header-rows: 1
@@ -874,10 +889,6 @@ repetition, puncturing, shortening and the random codes at LOG_N_MAX = 8, and
 deduplication cases, the short packet, the abort and the deadline during a
 decode at ATTEMPTS = 12.
 
-The kal_list tests run on the harness ``kal_list_tb``, which holds the unit in
-reset from time 0 until the testbench's first reset, because Verilator
-evaluates the clocked assertions once at time 0 on the random initial state.
-The kal_cons tests run on the harness ``kal_cons_tb`` for the same reason.
 Each kal_list configuration runs on three seeds, each seed in a pytest node of
 its own (``test_list[l8_n512-own]``, ``test_list[l8_n512-0x1157]`` and
 ``test_list[l8_n512-0x2A0B]``, where ``own`` is the simulator seed that the
