@@ -274,4 +274,17 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   kal_sort's former miss of 0.02 ns after global routing, on a path that shared two hold-repair delay cells with a long
   path from `i_ext_metric[183]`, has not been laid out again under the new budget.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
-  has been run on kal_dec and kal_jobq only.
+  has been run on kal_dec, kal_jobq, kal_sort and kal_leaf only.
+- The winner of an attempt is the lowest-index unfailed path. Path order is metric order after a non-frozen leaf, but
+  the frozen leaves after it add each path's own metric without a new sort, so with two or more unfailed paths at the
+  end the winner can have the larger metric. A GATED stop can likewise report a path other than the one whose metric
+  stopped it. In 2,400 model frames over repetition, puncturing and shortening no finished frame had two unfailed
+  paths, so the accuracy figures are not expected to move, but the case is not measured.
+- Some meeting points are not checked at the top level: an ATTEMPT_CYCLES_MAX clear in the cycle an attempt ends, a
+  counter at 65,535, a slot tick in the cycle a decode ends, the 16-cycle stop of an aborted attempt and an abort during
+  a descriptor read that returns an error. A PRODUCER write during a fetch is checked only for the earliest fetch,
+  because no fetch can start in the cycle of the write. The later-slot answer of kal_llr_bank in the cycle of a bank's
+  expiry is checked only by the kal_jobq unit test through its bank stand-in.
+- Every Verilator run drives `clk` and `rst_n` low before the first evaluation through a cocotb start-up step
+  (`dv/tests/kal_sim.py`), so that no clocked assertion sees an edge on the random initial state. The step list
+  repeats cocotb 2.1's own, including two private names, so it must be checked again on a cocotb upgrade.
