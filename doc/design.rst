@@ -21,10 +21,11 @@ attempt i + 1: kal_cons builds its construction tables, kal_llr_in reads its CCE
 descrambles and recovers its channel LLRs into the spare half of a double buffer. The next attempt starts with a swap of
 both double buffers.
 
-The design rule is that a reset clears every control register, which covers states, counters, addresses, modes, valid and used flags, and the
-request parameters that steer them. Data words (LLRs, payload bits, sums, products and table words) are not reset, and
-neither are the fields that travel through a pipeline or FIFO beside a reset valid. Each of these is written before it
-is read or is read only while its valid is set, so that no output or decision depends on an initial value.
+The design rule is that a reset clears every control register, which covers states, counters, addresses, modes, valid
+and used flags, and the request parameters that steer them. Data words (LLRs, payload bits, sums, products and table
+words) are not reset, and neither are the fields that travel through a pipeline or FIFO beside a reset valid. Each of
+these is written before it is read or is read only while its valid is set, so that no output or decision depends on an
+initial value.
 
 We keep every LLR store and the f/g datapath in sign-magnitude, following the separated-sign argument of the low-power
 FIR paper (section II.C), because noise-only candidates keep these values near zero, where two's complement toggles every
@@ -1126,8 +1127,8 @@ takes them only while ENABLE and BUSY are 0.
 
 A waiting job leaves the wait at the first of a granted lock, an
 ``o_wait_expire`` pulse, a stale indication or an abort. In one cycle the abort
-goes first, then the wait expiry, the grant and the stale indication, as in
-DECIDE. A grant is refused when the expiry pulse of its bank arrives in the same
+goes first, then the wait expiry, the grant and the stale indication. DECIDE
+has no wait expiry and keeps the same order for the rest. A grant is refused when the expiry pulse of its bank arrives in the same
 cycle, which is the cycle after the expiring tick. kal_jobq then drops its lock
 request for one cycle so that kal_llr_in releases the lock, and the next
 request finds the bank EXPIRED. Only a grant that arrives while the job is not
