@@ -556,7 +556,9 @@ cycle. A register write whose handshakes end in cycle k meets the events of
 cycle k + 1. A test places a write or a tick near a port event, takes the
 expected value from the cycle the write or tick actually took, and fails
 unless its sweep met the event one cycle before, in and one cycle after its
-cycle. Results come from the job model and bank states from its bank set.
+cycle. The exception is producer_writes_during_fetch, which checks only that
+no descriptor is read before the PRODUCER write that covers it has taken
+effect. Results come from the job model and bank states from its bank set.
 
 Some events are not visible at the ports: a job starting to wait, a job
 matching its bank, and the end of an abort. We sweep those one cycle at a
