@@ -1124,10 +1124,14 @@ Results
 ~~~~~~~
 
 Every netlist was made by ``make synth-unit`` at the unit's default
-parameters. The runs of kal_srch, kal_cons, kal_rrec, kal_list and kal_tree
-shared the machine with two layout runs, and their wall times do not include
-synthesis. Peak memory is the largest resident set of one process, as GNU
-time reports it, so two compile jobs together can take more.
+parameters. The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were
+made again from the RTL with the job queue's deadline, lock and order fixes,
+the bank changes of kal_llr_in and the control resets in kal_llr_norm,
+kal_enc_crc and kal_rrec. The runs of kal_jobq, kal_llr_in, kal_enc,
+kal_srch, kal_cons, kal_rrec, kal_list and kal_tree shared the machine with
+two layout runs, and their wall times do not include synthesis. Peak memory
+is the largest resident set of one process, as GNU time reports it, so two
+compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1137,6 +1141,21 @@ time reports it, so two compile jobs together can take more.
      - Result
      - Wall time
      - Peak memory
+   * - kal_jobq
+     - 23,515
+     - pass
+     - 21 s
+     - 0.3 GB
+   * - kal_llr_in
+     - 21,943
+     - pass
+     - 23 s
+     - 0.3 GB
+   * - kal_enc
+     - 44,502
+     - pass
+     - 1 min 35 s
+     - 0.5 GB
    * - kal_srch
      - 84,250
      - pass
@@ -1148,9 +1167,9 @@ time reports it, so two compile jobs together can take more.
      - 4 min 1 s
      - 1.0 GB
    * - kal_rrec
-     - 61,059
+     - 60,990
      - pass
-     - 6 min 46 s
+     - 8 min 23 s
      - 0.8 GB
    * - kal_list
      - 79,487
@@ -1164,16 +1183,17 @@ time reports it, so two compile jobs together can take more.
      - 3.2 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-netlists of kal_jobq, kal_enc, kal_llr_in, kal_sort, kal_leaf and kal_dec
-passed the same check in earlier runs. kal_tree passed again with its leaf
-valid also checked in reset (22 min beside the CI run). After the strobe fix
-the kal_regs netlist passed again in 13 s and 0.1 GB.
+netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
+runs. kal_tree passed again with its leaf valid also checked in reset (22 min
+beside the CI run). After the strobe fix the kal_regs netlist passed again in
+13 s and 0.1 GB.
 
-In every ``make gls-top`` group below the PDCCH job ended its four attempts
-HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact after 3,314
-cycles. The build takes almost all of the time, and the simulation itself
-takes about 2 s. The first three groups were measured in earlier runs, and
-the others were built with two compile jobs (``GLS_JOBS=2``).
+In every ``make gls-top`` group below that passed, the PDCCH job ended its
+four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
+exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
+in the earlier runs. The build takes almost all of the time, and the
+simulation itself takes about 2 s. Every group except kal_regs after its
+strobe fix was built with two compile jobs (``GLS_JOBS=2``).
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1184,24 +1204,28 @@ the others were built with two compile jobs (``GLS_JOBS=2``).
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 10 min 29 s
-     - 5.9 GB
+     - 10 min 45 s
+     - 3.8 GB
    * - kal_regs, after its strobe fix
      - pass
      - 3 min 8 s
      - 0.7 GB
    * - kal_leaf, kal_enc
      - pass
-     - 8 min 38 s
-     - not measured
+     - 10 min 56 s
+     - 1.4 GB
    * - kal_sort
      - pass
      - 51 min, beside three layouts
      - 1.6 GB
-   * - kal_list, kal_rrec
+   * - kal_list, kal_rrec before its resets
      - pass
      - 18 min 1 s
      - 9.3 GB
+   * - kal_rrec
+     - stopped in the build
+     - 11 min 56 s
+     - above 8.0 GB
    * - kal_cons, kal_srch
      - pass
      - 20 min 9 s
@@ -1215,6 +1239,14 @@ The peak of the kal_list and kal_rrec build came from the compiler of the
 largest file that Verilator generates for the netlists (5 MB). We start a
 build only when at least 9 GB are free, because the second compile job adds
 to it.
+
+The kal_rrec netlist was built alone to keep the memory down, and the build
+was stopped when it passed 8 GB, to protect the layout runs beside it. With
+two compile jobs it was stopped after 7 min. With one compile job
+(``GLS_JOBS=1``) a single compiler passed 8.0 GB on a 1.4 MB file that holds
+the sequential logic of the kal_rrec netlist, so a smaller group does not
+bring this build under 8 GB. The PDCCH job has not been run on the kal_rrec
+netlist with its resets.
 
 Not run in CI
 -------------
