@@ -192,7 +192,10 @@ the same cycle. The lock port also reports a stale slot when a FILLING or
 READY bank carries a later slot number (modular distance 1 to 32,767). The
 stale answer is kept per bank and leaves out a bank whose expiry pulse arrives
 with it, because kal_jobq refuses a grant in that cycle too. A tick then takes
-a bank out of matching and out of the later-slot rule in the same cycle.
+a bank out of matching and out of the later-slot rule in the same cycle. For
+the same reason a lock whose bank's expiry pulse arrives in the lock's first
+cycle is released in the next cycle. The EXPIRED bank is then not in use while
+kal_jobq drops its request, and a packet that starts in that cycle takes it.
 
 Read-out
 ~~~~~~~~
@@ -1129,9 +1132,9 @@ A waiting job leaves the wait at the first of a granted lock, an
 ``o_wait_expire`` pulse, a stale indication or an abort. In one cycle the abort
 goes first, then the wait expiry, the grant and the stale indication. DECIDE
 has no wait expiry and keeps the same order for the rest. A grant is refused when the expiry pulse of its bank arrives in the same
-cycle, which is the cycle after the expiring tick. kal_jobq then drops its lock
-request for one cycle so that kal_llr_in releases the lock, and the next
-request finds the bank EXPIRED. Only a grant that arrives while the job is not
+cycle, which is the cycle after the expiring tick. kal_llr_in releases that
+lock in the next cycle, and kal_jobq drops its lock request for one cycle, so
+the next request finds the bank EXPIRED and not in use. Only a grant that arrives while the job is not
 yet locked can be refused. A locked job keeps its bank and takes the expiry as
 its deadline.
 

@@ -117,8 +117,9 @@ Only the hardest units have a testbench of their own. The harness tops
    * - test_llr_in.py
      - kal_llr_in
      - Read-out normalization against the model, erasure and all-zero
-       verdicts, bank selection by slot, overflow and short packets, read at
-       tlast, read abort, reset.
+       verdicts, bank selection by slot, a grant that meets its bank's expiry
+       with a packet starting while the request is low, overflow and short
+       packets, read at tlast, read abort, reset.
      - 21 to 27
    * - test_rrec.py
      - kal_rrec

@@ -54,6 +54,8 @@ module kal_llr_bank
   logic                                            newest_nxt;
   logic                                            lock_valid_r;
   logic                                            lock_valid_nxt;
+  logic                                            lock_new_r;  // lock granted in the last cycle
+  logic                                            lock_new_nxt;
   logic                                            lock_bank_r;
   logic                                            lock_bank_nxt;
   logic        [        BANKS-1:0]                 lock_stale_r;  // banks with a later slot than the request
@@ -295,12 +297,15 @@ module kal_llr_bank
   // A packet start wins over a lock request in the same cycle, and so does an expiry. The stale answer also leaves
   // out a bank whose expiry arrives with the answer, as kal_jobq refuses a grant in that cycle, so a tick takes a
   // bank out of matching and out of the later-slot rule in the same cycle.
+  // A lock whose bank expires in the lock's first cycle is dropped in the next cycle, because kal_jobq refuses that
+  // grant. Kept, it would hold the EXPIRED bank in use and send a new packet onto the older READY bank.
   always_comb begin
     state_nxt      = state_r;
     slot_nxt       = slot_r;
     cces_nxt       = cces_r;
     newest_nxt     = newest_r;
     lock_valid_nxt = lock_valid_r;
+    lock_new_nxt   = 1'b0;
     lock_bank_nxt  = lock_bank_r;
     lock_stale_nxt = '0;
 
@@ -327,10 +332,11 @@ module kal_llr_bank
       newest_nxt               = fill_bank_nxt;
     end
 
-    if (!i_lock_req) begin
+    if (!i_lock_req || (lock_new_r && i_expire[lock_bank_r])) begin
       lock_valid_nxt = 1'b0;
     end else if (!lock_valid_r && |lock_match) begin
       lock_valid_nxt = 1'b1;
+      lock_new_nxt   = 1'b1;
       lock_bank_nxt  = (&lock_match) ? newest_r : lock_match[1];
     end
   end
@@ -342,6 +348,7 @@ module kal_llr_bank
       cces_r       <= '0;
       newest_r     <= 1'b1;
       lock_valid_r <= 1'b0;
+      lock_new_r   <= 1'b0;
       lock_bank_r  <= 1'b0;
       lock_stale_r <= '0;
     end else begin
@@ -350,6 +357,7 @@ module kal_llr_bank
       cces_r       <= cces_nxt;
       newest_r     <= newest_nxt;
       lock_valid_r <= lock_valid_nxt;
+      lock_new_r   <= lock_new_nxt;
       lock_bank_r  <= lock_bank_nxt;
       lock_stale_r <= lock_stale_nxt;
     end
@@ -390,6 +398,9 @@ module kal_llr_bank
   ) |-> state_r[lock_bank_r] inside {BANK_READY, BANK_EXPIRED});
   assert property (@(posedge clk) disable iff (!rst_n)
       !lock_valid_r && lock_valid_nxt |-> state_r[lock_bank_nxt] == BANK_READY);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_valid_r && state_r[lock_bank_r] == BANK_EXPIRED |-> $past(
+      lock_valid_r && !lock_new_r
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) beat_count_r <= BANK_ADDR_W'(BANK_BEATS));
   assert property (@(posedge clk) disable iff (!rst_n) cce_count_r <= (CCE_W + 1)'(CCES_PER_BANK));
   assert property (@(posedge clk) disable iff (!rst_n) beat_write_r |-> 32'(beat_addr_r) < BANK_BEATS);

@@ -425,6 +425,53 @@ async def bank_selection(dut):
 
 
 @cocotb.test()
+async def grant_meets_expiry(dut):
+    """kal_jobq refuses a grant that arrives with its bank's expiry pulse and drops the request for one cycle."""
+    bench = await setup(dut)
+    rng = random.Random(27)
+    assert await bench.packet(1, *random_packet(rng, 60)) == 0
+    assert await bench.packet(2, *random_packet(rng, 60)) == 1
+
+    dut.i_lock_req.value = 1
+    dut.i_lock_slot.value = 2
+    await FallingEdge(dut.clk)
+    assert dut.o_lock_valid.value == 1 and int(dut.o_lock_bank.value) == 1, "slot 2 did not lock bank 1"
+
+    # Grant and expiry in one cycle, and the one-beat packet queued to be offered in the next
+    dut.i_expire.value = 0b10
+    port, keep = random_packet(rng, 1)
+    fills = list(bench.fills)
+    sender = cocotb.start_soon(bench.send(3, port, keep))
+    await FallingEdge(dut.clk)
+    bench.model.state[1] = EXPIRED
+
+    # Request low while the packet is offered
+    dut.i_expire.value = 0
+    dut.i_lock_req.value = 0
+    assert dut.s_axis_llr_tvalid.value == 1, "packet not offered in the cycle the request is low"
+    assert dut.s_axis_llr_tready.value == 1, "tready low with bank 1 EXPIRED"
+    in_use = int(dut.o_bank_in_use.value)
+    bench.check_banks()
+    await sender
+    await FallingEdge(dut.clk)
+    assert bench.fills[1] == fills[1] + 1 and bench.fills[0] == fills[0], (
+        f"packet took bank fills {[bench.fills[b] - fills[b] for b in range(2)]}, expected bank 1")
+    assert in_use == 0, f"in use {in_use:#b} after the refused grant"
+    bench.model.fill(1, 3, stored_llrs(port, keep), 1)
+    bench.check_banks()
+
+    # The request is back and finds slot 3 later than the job's slot
+    dut.i_lock_req.value = 1
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert dut.o_lock_valid.value == 0 and dut.o_lock_stale.value == 1, "the request after the refusal was not stale"
+    await bench.unlock()
+    assert await bench.lock(1) == 0, "slot 1 was overwritten"
+    await bench.check_read(0, 0, 4, 432)
+    await bench.unlock()
+
+
+@cocotb.test()
 async def overflow_and_short_packets(dut):
     bench = await setup(dut)
     rng = random.Random(24)
