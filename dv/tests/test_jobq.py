@@ -257,8 +257,9 @@ class Encoder:
 
 
 class Banks:
-    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request, and a stale
-    answer for every bank with a later slot, match or not, that leaves out a bank whose expiry comes with it."""
+    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request and dropped
+    the cycle after a grant that came with its bank's expiry, and a stale answer for every bank with a later slot,
+    match or not, that leaves out a bank whose expiry comes with it."""
 
     def __init__(self):
         self.state = [BANK_EMPTY, BANK_EMPTY]
@@ -267,6 +268,7 @@ class Banks:
         self.completed = [0, 0]
         self.order = 0
         self.lock_valid = 0
+        self.lock_new = False
         self.lock_bank = 0
         self.later = [0, 0]
         self.expire = [0, 0]
@@ -301,7 +303,8 @@ class Banks:
         req = int(dut.o_lock_req.value)
         slot = int(dut.o_lock_slot.value)
         expire_next = self.expire_next
-        if not req:
+        lock_new = False
+        if not req or (self.lock_new and self.expire[self.lock_bank]):
             self.lock_valid = 0
             self.later = [0, 0]
         elif not self.lock_valid:
@@ -311,12 +314,14 @@ class Banks:
                               1 <= (self.slot[b] - slot) % 65536 <= 32767) for b in range(2)]
             if matches:
                 self.lock_valid = 1
+                lock_new = True
                 self.lock_bank = max(matches, key=lambda b: self.completed[b])
                 if self.lock_bank in self.expire_at_grant:
                     self.expire_at_grant.discard(self.lock_bank)
                     expire_next[self.lock_bank] = 1
         else:
             self.later = [0, 0]
+        self.lock_new = lock_new
         self.expire = expire_next
         self.expire_next = [0, 0]
 
