@@ -857,8 +857,8 @@ async def jobq_deadline(dut):
 
 @cocotb.test()
 async def jobq_expiry_at_wait_lock(dut):
-    """A waiting job whose bank expires in the cycle its lock is granted either does not match and ends STALE_SLOT, or
-    runs with the deadline. It never runs on the expired bank as if nothing had happened."""
+    """A waiting job whose bank expires in the cycle its lock is granted does not match. It goes on waiting and ends
+    STALE_SLOT at the WAIT_TICKS-th tick without a search job."""
     env = await start(dut, seed=18)
     write_cands(env, 0x20000, 6, random.Random(18))
     env.post(HIGH, pdcch_desc(0x22, 0x78800, 0x20000, 6, slot=12))
@@ -871,17 +871,15 @@ async def jobq_expiry_at_wait_lock(dut):
     env.banks.expire_bank(0)
     await env.cycles(40)
     assert env.banks.state[0] == BANK_EXPIRED
-    if not env.search.jobs:
-        for _ in range(2):
-            env.tick = 1
-            await env.cycles(30)
+    assert not env.search.jobs, "the job ran on the bank that expired with its grant"
+    assert int(dut.o_waiting.value), "the job left the wait after the refused grant"
+    for _ in range(2):
+        env.tick = 1
+        await env.cycles(30)
     await env.drain()
-    if env.search.jobs:
-        assert env.search.jobs[0]["deadline_seen"], "the job ran on its expired bank without a deadline"
-        assert env.retired[0]["status"] == JOB_OK
-    else:
-        assert env.retired[0]["status"] == JOB_STALE_SLOT
-        check_header_only(env, 0x22, JOB_STALE_SLOT, MODE_PDCCH, 0x78800, attempts=6)
+    assert not env.search.jobs, "the job ran on the bank that expired with its grant"
+    assert [r["status"] for r in env.retired] == [JOB_STALE_SLOT]
+    check_header_only(env, 0x22, JOB_STALE_SLOT, MODE_PDCCH, 0x78800, attempts=6)
     env.finish_checks()
 
 
