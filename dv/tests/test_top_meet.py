@@ -224,10 +224,9 @@ def release_reads(env):
 @cocotb.test()
 async def packet_meets_bank_in_use(dut):
     """A packet that needs the older bank while a job decodes from it waits on its first beat until the job's
-    attempts have ended, and the job decodes the old contents. While the job's candidate list is read the packet
-    either waits in the same way or takes the bank at once, and then the job ends STALE_SLOT. A packet arriving
-    while a job reads the newer bank takes the older bank at once, and a job for the slot it overwrote ends
-    STALE_SLOT."""
+    attempts have ended, and the job decodes the old contents. While the job's candidate list is read no job holds
+    the bank, so the packet takes it at once and the job ends STALE_SLOT. A packet arriving while a job reads the
+    newer bank takes the older bank at once, and a job for the slot it overwrote ends STALE_SLOT."""
     env = await start_meet(dut, seed=401)
     rng = np.random.default_rng(401)
     config = J.Config()
@@ -245,12 +244,12 @@ async def packet_meets_bank_in_use(dut):
         """Offers packet `number` while `job` runs on the older bank and checks when its first beat is taken."""
         start = len(env.llr_beats)
         sending = cocotb.start_soon(env.send(packets[number]))
-        taken_early = False
-        if label == "list read":
+        list_read = label == "list read"
+        if list_read:
             await ClockCycles(dut.clk, 200)
             status = await env.read("STATUS")
             env.expect(status & REGS["STATUS_RUNNING"], f"{label}: STATUS 0x{status:x} while the list read is held")
-            taken_early = len(env.llr_beats) > start
+            taken = len(env.llr_beats) > start
             release_reads(env)
         await sending
         await env.wait_consumer(0, env.producer[0], poll=16)
@@ -264,9 +263,11 @@ async def packet_meets_bank_in_use(dut):
         cocotb.log.info(f"{label}: packet offered in window {offered}, first beat taken in window {first[0]} (cycle "
                         f"{first[1]}), job fetched at cycle {fetch}, attempts take {decoded - fetch} cycles, result "
                         f"written in cycles {min(writes)} to {max(writes)}, job status {status}")
-        if taken_early:
-            # The specification matches a job to its bank after the list read, so the packet may take the bank
-            # first. The job must then find its slot gone and a later one filling.
+        if list_read:
+            # The job matches its bank only after the list read, so the packet takes the bank in the window of its
+            # offer. The job then finds its slot gone and a later one in the bank.
+            env.expect(taken and first[0] == offered, f"{label}: first beat offered in window {offered} was taken in "
+                                                      f"window {first[0]}, not at once")
             job.expected = J.all_skipped(job.raw, J.JOB_STALE_SLOT)
             return
         env.expect(first[1] > decoded, f"{label}: first beat of the held packet taken at cycle {first[1]}, before "
