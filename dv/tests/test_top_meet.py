@@ -668,7 +668,9 @@ async def abort_meets_decode(dut):
     cocotb.log.info(f"job of {len(cands)} candidates: candidate list read to result write in {length} cycles")
 
     draw = random.Random(407)
+    # the last three meet the window of the descriptor read's last beat of the job behind and the two after it
     delays = [0] + sorted(draw.randrange(length) for _ in range(4)) + [length - 2, length + 2, "held"]
+    delays += [length + 4, length + 5, length + 6]
     retired = 1
     for trial, delay in enumerate(delays):
         label = f"abort {delay} cycles into the job"
@@ -708,10 +710,15 @@ async def abort_meets_decode(dut):
             behind_status = env.read_result(behind.result_addr)[4]
             cocotb.log.info(f"{label}: job behind fetched in cycle {behind_reads[0]}, descriptor read ended "
                             f"{descriptor_end}, status {behind_status}")
-            if met < descriptor_end or behind_status == J.JOB_ABORTED:
-                env.expect(met <= descriptor_end + 8, f"{label}: the job behind ended ABORTED, but its status was "
-                                                      f"final {met - descriptor_end} cycles before the abort")
+            # An abort that meets the window of the last descriptor beat or an earlier one finds the read in flight,
+            # and one that meets a window two or more later finds the status final. The descriptor is checked in the
+            # window between, so either outcome is allowed there.
+            after_end = met - descriptor_end
+            if after_end <= 0 or (after_end == 1 and behind_status == J.JOB_ABORTED):
                 behind.expected = J.all_skipped(behind.raw, J.JOB_ABORTED)
+            env.expect(after_end <= 1 or behind_status != J.JOB_ABORTED,
+                       f"{label}: the job behind ended ABORTED, but the abort met it {after_end} cycles after its "
+                       f"descriptor read ended")
 
         # the record against the stop it shows
         list_read = min(k for k, _, channel, address, _ in env.addresses
