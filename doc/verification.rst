@@ -578,9 +578,9 @@ from the rise of ``o_irq`` for ABORT_DONE.
      - A packet that needs the older bank waits on its first beat while a job
        decodes from it, until the job's attempts have ended, and the job
        decodes the old contents. While the job's candidate list is held on the
-       read channel, the packet either waits the same way or takes the bank,
-       and the job then ends STALE_SLOT. Beside a job on the newer bank the
-       packet takes the older bank at once.
+       read channel, the packet takes the bank in the cycle of its offer, and
+       the job then ends STALE_SLOT. Beside a job on the newer bank the packet
+       takes the older bank at once.
      - 401
    * - match_beside_later_slot
      - A job matches its READY bank while the other bank holds a later slot,
@@ -614,6 +614,10 @@ from the rise of ``o_irq`` for ABORT_DONE.
        specification allows, and a job whose result write has begun keeps OK
        and its whole record. An empty job behind it ends with the abort if it
        was fetched before it, and otherwise stays in the ring until ENABLE.
+       The job behind ends ABORTED when the abort meets its descriptor read
+       up to the last beat, and keeps OK from the second cycle after that
+       beat. Three trials aim the abort at the last beat and the two cycles
+       after it.
      - 407
    * - abort_meets_read
      - CTRL.ABORT with a descriptor read (PDCCH, PBCH, empty PDCCH, UCI,
