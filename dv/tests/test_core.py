@@ -522,6 +522,9 @@ async def core_longest(dut):
                             f"result field {measured}")
         if profiles[case.name]["status"] == WATCHDOG or measured > bound:
             failures.append(f"{case.name}: {measured} cycles, status {profiles[case.name]['status']}, bound {bound}")
+        if profiles[case.name]["status"] != HIT or case.expected["status"] != HIT:
+            failures.append(f"{case.name}: status {profiles[case.name]['status']} (model {case.expected['status']}), "
+                            f"expected HIT {HIT}")
         if measured != estimate:
             failures.append(f"{case.name}: {measured} cycles, estimate {estimate}")
         if profiles[case.name]["op_cycles"] != op_cycles(case.code.log2_n):
