@@ -487,15 +487,17 @@ async def range_edges(dut):
     await bench.start()
     bench.backpressure(0.8)
     rng = random.Random(10)
-    ran = 0
-    for a, e, n, _, _, _ in RANGE_EDGES:
+    fitting = [(a, e, n) for a, e, n, length, _, _ in RANGE_EDGES if length <= 1 << LOG_N_MAX]
+    ran = []
+    for a, e, n in fitting:
         if not valid_case(a, e, n):
             continue
         payload = random_payload(rng, a)
         await bench.run_job(a, e, n, payload)
         await bench.check_packet(a, e, n, payload)
-        ran += 1
-    assert ran > 0
+        ran.append((a, e, n))
+    missed = [row for row in fitting if row not in ran]
+    assert fitting and not missed, f"edge rows (A, E, N) that fit the build but did not run: {missed}"
 
 
 # PEER CHECK OF THE MODEL
