@@ -142,20 +142,17 @@ module kal_llr_norm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_r <= 1'b0;
-      cce_r  <= '0;
-      ncce_r <= '0;
-      e_r    <= '0;
+      bank_r        <= 1'b0;
+      cce_r         <= '0;
+      ncce_r        <= '0;
+      e_r           <= '0;
+      erase_thr_r   <= '0;
+      norm_target_r <= '0;
     end else if (state_r == IDLE && i_start) begin
-      bank_r <= i_bank;
-      cce_r  <= i_cce;
-      ncce_r <= i_ncce;
-      e_r    <= i_e;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_r == IDLE && i_start) begin
+      bank_r        <= i_bank;
+      cce_r         <= i_cce;
+      ncce_r        <= i_ncce;
+      e_r           <= i_e;
       erase_thr_r   <= i_erase_thr;
       norm_target_r <= i_norm_target;
     end

@@ -195,20 +195,17 @@ module kal_rrec
     if (!rst_n) begin
       log2_n_r     <= LOG_N_W'(LOG_N_MIN);
       rm_mode_r    <= RM_REPEAT;
+      e_r          <= '0;
+      k_r          <= '0;
       shift_r      <= '0;
       last_group_r <= '0;
     end else if (init) begin
       log2_n_r     <= i_log2_n;
       rm_mode_r    <= i_rm_mode;
+      e_r          <= i_e;
+      k_r          <= i_k;
       shift_r      <= i_rm_mode == RM_PUNCTURE ? SLOT_IDX_W'((E_W'(1) << i_log2_n) - i_e) : '0;
       last_group_r <= GROUP_W'((1 << (i_log2_n - 3)) - 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (init) begin
-      e_r <= i_e;
-      k_r <= i_k;
     end
   end
 
