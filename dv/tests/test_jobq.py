@@ -257,8 +257,9 @@ class Encoder:
 
 
 class Banks:
-    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request, and a stale
-    answer for every bank with a later slot, match or not, that leaves out a bank whose expiry comes with it."""
+    """Lock port of kal_llr_in: banks set by the test, a lock granted the cycle after a matching request and dropped
+    the cycle after a grant that came with its bank's expiry, and a stale answer for every bank with a later slot,
+    match or not, that leaves out a bank whose expiry comes with it."""
 
     def __init__(self):
         self.state = [BANK_EMPTY, BANK_EMPTY]
@@ -267,6 +268,7 @@ class Banks:
         self.completed = [0, 0]
         self.order = 0
         self.lock_valid = 0
+        self.lock_new = False
         self.lock_bank = 0
         self.later = [0, 0]
         self.expire = [0, 0]
@@ -301,7 +303,8 @@ class Banks:
         req = int(dut.o_lock_req.value)
         slot = int(dut.o_lock_slot.value)
         expire_next = self.expire_next
-        if not req:
+        lock_new = False
+        if not req or (self.lock_new and self.expire[self.lock_bank]):
             self.lock_valid = 0
             self.later = [0, 0]
         elif not self.lock_valid:
@@ -311,12 +314,14 @@ class Banks:
                               1 <= (self.slot[b] - slot) % 65536 <= 32767) for b in range(2)]
             if matches:
                 self.lock_valid = 1
+                lock_new = True
                 self.lock_bank = max(matches, key=lambda b: self.completed[b])
                 if self.lock_bank in self.expire_at_grant:
                     self.expire_at_grant.discard(self.lock_bank)
                     expire_next[self.lock_bank] = 1
         else:
             self.later = [0, 0]
+        self.lock_new = lock_new
         self.expire = expire_next
         self.expire_next = [0, 0]
 
@@ -852,8 +857,8 @@ async def jobq_deadline(dut):
 
 @cocotb.test()
 async def jobq_expiry_at_wait_lock(dut):
-    """A waiting job whose bank expires in the cycle its lock is granted either does not match and ends STALE_SLOT, or
-    runs with the deadline. It never runs on the expired bank as if nothing had happened."""
+    """A waiting job whose bank expires in the cycle its lock is granted does not match. It goes on waiting and ends
+    STALE_SLOT at the WAIT_TICKS-th tick without a search job."""
     env = await start(dut, seed=18)
     write_cands(env, 0x20000, 6, random.Random(18))
     env.post(HIGH, pdcch_desc(0x22, 0x78800, 0x20000, 6, slot=12))
@@ -866,17 +871,15 @@ async def jobq_expiry_at_wait_lock(dut):
     env.banks.expire_bank(0)
     await env.cycles(40)
     assert env.banks.state[0] == BANK_EXPIRED
-    if not env.search.jobs:
-        for _ in range(2):
-            env.tick = 1
-            await env.cycles(30)
+    assert not env.search.jobs, "the job ran on the bank that expired with its grant"
+    assert int(dut.o_waiting.value), "the job left the wait after the refused grant"
+    for _ in range(2):
+        env.tick = 1
+        await env.cycles(30)
     await env.drain()
-    if env.search.jobs:
-        assert env.search.jobs[0]["deadline_seen"], "the job ran on its expired bank without a deadline"
-        assert env.retired[0]["status"] == JOB_OK
-    else:
-        assert env.retired[0]["status"] == JOB_STALE_SLOT
-        check_header_only(env, 0x22, JOB_STALE_SLOT, MODE_PDCCH, 0x78800, attempts=6)
+    assert not env.search.jobs, "the job ran on the bank that expired with its grant"
+    assert [r["status"] for r in env.retired] == [JOB_STALE_SLOT]
+    check_header_only(env, 0x22, JOB_STALE_SLOT, MODE_PDCCH, 0x78800, attempts=6)
     env.finish_checks()
 
 
