@@ -161,8 +161,11 @@ short logic makes. At the fast corner:
 |---|---|---|---|---|---|
 | kal_dec | 0.29 / 0.37 / 0.40 ns | 436 | 54 | 382 (372 from input ports) | 442 |
 | kal_jobq | 0.71 / 0.86 / 0.97 ns | 534 | 131 | 403 | 556 |
+| kal_sort | 0.32 / 0.36 / 0.44 ns | 93 | 11 | 82 (5 from input ports) | 109 |
+| kal_leaf | 0.61 / 0.70 / 0.80 ns | 111 | 87 | 24 (24 from input ports) | 95 |
 
-The logic makes most endpoints, so the clock-tree settings stay at the flow's defaults. On kal_jobq's tree the same
+The logic makes most endpoints in kal_dec, kal_jobq and kal_sort, so the clock-tree settings stay at the flow's
+defaults. In kal_leaf the tree makes most of them, but they cost only 95 hold buffers. On kal_jobq's tree the same
 count at the former 0.2 ns margin gives 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that
 feeds its own D input. That margin, and not the tree, gave the 7,887 delay cells of its earlier run. A trial on
 kal_jobq's placement with a clock buffer every 300 um (CTS_BUF_DISTANCE) cut the skew from 0.26 to 0.09 ns and the
@@ -202,14 +205,21 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 | Unit | Size | Cells | Area (um2) | Slow setup / hold | Fast setup / hold | DRC | Unrouted | Antenna | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | kal_dec | full | 6,831 | 90,774 | +2.425 / +0.122 ns | +5.289 / +0.055 ns | 0 | 0 | 0 | pass |
-| kal_jobq | full | 39,905 | 699,990 | +1.068 / +0.287 ns | +5.216 / +0.079 ns | 0 | 0 | 0 | pass |
 | kal_regs | full | 5,964 | 83,274 | +3.359 / +0.347 ns | +5.559 / +0.078 ns | 0 | 0 | 0 | pass |
+| kal_leaf | full | 27,937 | 343,196 | +1.425 / +0.259 ns | +5.480 / +0.053 ns | 0 | 0 | 0 | pass |
+
+kal_dec's RTL has changed since its run only in assertions and comments, which synthesis does not read. kal_jobq
+passed with 39,905 cells (slow +1.068 / +0.287 ns, fast +5.216 / +0.079 ns, no DRC, unrouted net or antenna
+violation) on its RTL before the deadline and bank-lock fixes, so that run no longer counts and the unit must be laid
+out again.
 
 kal_dec's detailed routing reached 0 violations in 14 iterations from 5,271, and two antenna repair rounds removed
 the 7 antenna violations it left. kal_jobq's reached 0 from 20,164, and one round removed its 10. The two ran side by
 side with 4 cores each, kal_dec in 2 h 14 min and kal_jobq in 2 h 20 min from synthesis to the final report.
-kal_regs, with the strobe fix, followed in kal_dec's place and took 32 min, with 183 hold buffers where its former
-run needed 993, and 6 detailed-routing iterations from 4,473 violations.
+kal_regs, with its fix for writes without strobe bits, followed in kal_dec's place and took 32 min, with 183 hold
+buffers where its former run needed 993, and 6 detailed-routing iterations from 4,473 violations. kal_leaf's detailed
+routing reached 0 in 5 iterations from 19,197, and one antenna repair round removed its 2. It took 2 h 47 min beside
+kal_sort's run and simulation builds.
 
 Earlier runs under the former constraints (port delays against the ideal clock, a 0.2 ns hold margin, and 0.05 ns
 for kal_dec) do not count for sign-off. kal_leaf passed under them (+0.08 / +0.70 ns slow, +4.91 / +0.10 ns
@@ -220,12 +230,14 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 ## Known issues
 
 - Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs,
-  kal_dec and kal_jobq pass, and kal_llr_in, kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree, kal_leaf, kal_sort
-  and kal_list have not been laid out (Layout section). At the pace of kal_jobq, 40,000 cells in 2 h 20 min beside one
-  other run, the nine runs left take about 12 hours with two at a time. The flops that drive the SRAM macro inputs miss
-  slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and
-  `TOP=kal_enc`), which the flow's hold repair closed in the global routing of both units under the former
-  constraints.
+  kal_dec and kal_leaf pass. kal_jobq passed before its deadline and bank-lock fixes and must be laid out again, and
+  kal_llr_in, kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have not been laid out (Layout section).
+  kal_sort's first run under the present constraints left -0.018 ns of setup slack after global routing, on the path
+  from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay cell that it shares
+  with a short path to the same flop. That run had no result yet: its first detailed-routing iteration took about
+  85 minutes and ended with 46,611 violations. The flops that drive the SRAM macro inputs miss slow-corner hold by
+  0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's
+  hold repair closed in the global routing of both units under the former constraints.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
@@ -271,8 +283,6 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 - The port delays are referenced to the first standard-cell flop that the SDC finds, so the budget at a unit boundary
   holds only as far as the top-level clock tree clocks the reference flops of two neighbouring units together. In
   kal_dec that flop sees 0.34 ns of insertion delay at the fast corner, against 0.29 to 0.40 ns over all its flops.
-  kal_sort's former miss of 0.02 ns after global routing, on a path that shared two hold-repair delay cells with a long
-  path from `i_ext_metric[183]`, has not been laid out again under the new budget.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
   has been run on kal_dec, kal_jobq, kal_sort and kal_leaf only.
 - The winner of an attempt is the lowest-index unfailed path. Path order is metric order after a non-frozen leaf, but
