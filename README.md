@@ -295,6 +295,11 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   a descriptor read that returns an error. A PRODUCER write during a fetch is checked only for the earliest fetch,
   because no fetch can start in the cycle of the write. The later-slot answer of kal_llr_bank in the cycle of a bank's
   expiry is checked only by the kal_jobq unit test through its bank stand-in.
+- A bank whose lock is granted in the cycle of its expiry pulse reads READY with IN_USE set in that one cycle,
+  although kal_jobq refuses the grant, because clearing it there would put the expiry pulse straight onto `tready`.
+  When the WAIT_TICKS-th tick beats a new grant, or a decode ends, the bank lock clears one cycle after kal_jobq drops
+  its request, so a packet waiting for that bank can see `tready` low one cycle longer than needed. No data is lost in
+  either case. The bank model of the kal_jobq proof still holds a refused lock until the request drops.
 - Every Verilator run drives `clk` and `rst_n` low before the first evaluation through a cocotb start-up step
   (`dv/tests/kal_sim.py`), so that no clocked assertion sees an edge on the random initial state. The step list
   repeats cocotb 2.1's own, including two private names, so it must be checked again on a cocotb upgrade.
