@@ -235,7 +235,11 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   kal_sort's first run under the present constraints left -0.018 ns of setup slack after global routing, on the path
   from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay cell that it shares
   with a short path to the same flop. That run had no result yet: its first detailed-routing iteration took about
-  85 minutes and ended with 46,611 violations. The flops that drive the SRAM macro inputs miss slow-corner hold by
+  85 minutes and ended with 46,611 violations. kal_llr_in's first run under the present constraints left -0.33 ns of
+  setup slack at the slow corner after global routing (156 hold buffers at clock-tree synthesis), on the CCE-sum scan
+  from `u_norm.o_sum_cce` through the read of the bank's sum flop array into `u_norm.sum_r`, 9.9 ns of logic and wire
+  behind balanced clocks. The flow's repair left it, so the run was stopped in detailed routing, and the read must
+  be pipelined in the RTL. The flops that drive the SRAM macro inputs miss slow-corner hold by
   0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's
   hold repair closed in the global routing of both units under the former constraints.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
