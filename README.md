@@ -231,7 +231,7 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 
 - Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs,
   kal_dec and kal_leaf pass. kal_jobq passed before its deadline and bank-lock fixes and must be laid out again, and
-  kal_llr_in, kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have not been laid out (Layout section).
+  kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have not been laid out (Layout section).
   kal_sort's first run under the present constraints left -0.018 ns of setup slack after global routing, on the path
   from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay cell that it shares
   with a short path to the same flop. That run had no result yet: its first detailed-routing iteration took about
