@@ -211,7 +211,8 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 kal_dec's RTL has changed since its run only in assertions and comments, which synthesis does not read. kal_jobq
 passed with 39,905 cells (slow +1.068 / +0.287 ns, fast +5.216 / +0.079 ns, no DRC, unrouted net or antenna
 violation) on its RTL before the deadline and bank-lock fixes, so that run no longer counts and the unit must be laid
-out again.
+out again. kal_sort and kal_llr_in have had one run each under the present constraints, with setup misses after
+global routing and no final result (Known issues).
 
 kal_dec's detailed routing reached 0 violations in 14 iterations from 5,271, and two antenna repair rounds removed
 the 7 antenna violations it left. kal_jobq's reached 0 from 20,164, and one round removed its 10. The two ran side by
