@@ -23,6 +23,9 @@ NETLIST_SUFFIX = "_flat.v"
 # Icarus takes the PDK cell models without their timing checks.
 ICARUS_ARGS = ["-gno-specify"]
 
+# Generated functions are split, because g++ took over 8 GB to parse one 1.4 MB function of the kal_rrec netlist.
+VERILATOR_ARGS = ["--output-split-cfuncs", "5000"]
+
 # Instance of each unit in kal_top
 INSTANCES = {
     "kal_regs": "kal_top.u_regs",
@@ -74,7 +77,7 @@ def run_netlist(top, test_module, sources, build_dir, label, simulator="verilato
             args = ICARUS_ARGS + list(build_args)
         else:
             runner = PortsOnlyVerilator(jobs) if jobs else get_runner("verilator")
-            args = kal_sim.BUILD_ARGS + list(build_args)
+            args = kal_sim.BUILD_ARGS + VERILATOR_ARGS + list(build_args)
         runner.build(
             sources=list(sources),
             hdl_toplevel=top,
