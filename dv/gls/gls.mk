@@ -9,7 +9,7 @@ GLS_JOBS ?= 4
 GLS_RESET_UNITS ?= kal_regs kal_jobq kal_enc kal_llr_in kal_srch kal_cons kal_rrec kal_sort kal_list kal_dec kal_leaf \
   kal_tree
 # Unit netlists run in kal_top, one build per group, with commas between the units of a group. The larger units go
-# at most two to a build, because kal_list with kal_rrec peaked at 9.3 GB in one compiler with GLS_JOBS=2.
+# at most two to a build, and kal_list with kal_rrec took 5.6 GB in its two compilers with GLS_JOBS=2.
 GLS_TOP_GROUPS ?= kal_regs,kal_jobq,kal_llr_in,kal_dec kal_leaf,kal_enc kal_sort kal_list,kal_rrec kal_cons,kal_srch \
   kal_tree
 
