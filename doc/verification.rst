@@ -1145,11 +1145,14 @@ Every netlist was made by ``make synth-unit`` at the unit's default
 parameters. The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were
 made again from the RTL with the job queue's deadline, lock and order fixes,
 the bank changes of kal_llr_in and the control resets in kal_llr_norm,
-kal_enc_crc and kal_rrec. The runs of kal_jobq, kal_llr_in, kal_enc,
-kal_srch, kal_cons, kal_rrec, kal_list and kal_tree shared the machine with
-two layout runs, and their wall times do not include synthesis. Peak memory
-is the largest resident set of one process, as GNU time reports it, so two
-compile jobs together can take more.
+kal_enc_crc and kal_rrec. The kal_llr_in and kal_rrec netlists were made once
+more after the bank-lock fix in kal_llr_bank and the resets of the request
+parameters in kal_llr_norm and kal_rrec, and every row below that names
+kal_llr_in or kal_rrec comes from those netlists. The runs of kal_jobq,
+kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree
+shared the machine with two layout runs, and their wall times do not include
+synthesis. Peak memory is the largest resident set of one process, as GNU time
+reports it, so two compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1165,7 +1168,7 @@ compile jobs together can take more.
      - 21 s
      - 0.3 GB
    * - kal_llr_in
-     - 21,943
+     - 21,572
      - pass
      - 23 s
      - 0.3 GB
@@ -1185,9 +1188,9 @@ compile jobs together can take more.
      - 4 min 1 s
      - 1.0 GB
    * - kal_rrec
-     - 60,990
+     - 61,054
      - pass
-     - 8 min 23 s
+     - 7 min 37 s
      - 0.8 GB
    * - kal_list
      - 79,487
@@ -1211,7 +1214,11 @@ four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
 exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
 in the earlier runs. The build takes almost all of the time, and the
 simulation itself takes about 2 s. Every group except kal_regs after its
-strobe fix was built with two compile jobs (``GLS_JOBS=2``).
+strobe fix and kal_rrec was built with two compile jobs (``GLS_JOBS=2``).
+The first group, kal_list with kal_rrec, and kal_rrec alone were built with
+the generated functions split at 5,000 statements
+(``--output-split-cfuncs``), and the other groups were built before that
+setting.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1222,8 +1229,8 @@ strobe fix was built with two compile jobs (``GLS_JOBS=2``).
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 10 min 45 s
-     - 3.8 GB
+     - 6 min 47 s
+     - 3.1 GB
    * - kal_regs, after its strobe fix
      - pass
      - 3 min 8 s
@@ -1236,14 +1243,14 @@ strobe fix was built with two compile jobs (``GLS_JOBS=2``).
      - pass
      - 51 min, beside three layouts
      - 1.6 GB
-   * - kal_list, kal_rrec before its resets
+   * - kal_list, kal_rrec
      - pass
-     - 18 min 1 s
-     - 9.3 GB
+     - 12 min 19 s
+     - 3.1 GB
    * - kal_rrec
-     - stopped in the build
-     - 11 min 56 s
-     - above 8.0 GB
+     - pass
+     - 15 min 13 s
+     - 3.1 GB
    * - kal_cons, kal_srch
      - pass
      - 20 min 9 s
@@ -1253,18 +1260,16 @@ strobe fix was built with two compile jobs (``GLS_JOBS=2``).
      - 32 min 26 s
      - 5.2 GB
 
-The peak of the kal_list and kal_rrec build came from the compiler of the
-largest file that Verilator generates for the netlists (5 MB). We start a
-build only when at least 9 GB are free, because the second compile job adds
-to it.
-
-The kal_rrec netlist was built alone to keep the memory down, and the build
-was stopped when it passed 8 GB, to protect the layout runs beside it. With
-two compile jobs it was stopped after 7 min. With one compile job
-(``GLS_JOBS=1``) a single compiler passed 8.0 GB on a 1.4 MB file that holds
-the sequential logic of the kal_rrec netlist, so a smaller group does not
-bring this build under 8 GB. The PDCCH job has not been run on the kal_rrec
-netlist with its resets.
+Without the split, kal_list with kal_rrec peaked at 9.3 GB in one compiler on
+the largest generated file (5 MB). The kal_rrec build alone was stopped twice
+above 8 GB to protect the layout runs beside it, the second time in the
+compiler of one 1.4 MB function that holds the sequential logic of the
+kal_rrec netlist. Compiled alone at ``-O0``, that function still took 8.3 GB,
+almost all of it in overload resolution while g++ parsed the body, so a lower
+optimisation level does not help. ``dv/gls/kal_gls.py`` now passes
+``--output-split-cfuncs 5000`` to every gate-level Verilator build. With it no
+compiler of those builds went above 3.1 GB, and the two compile jobs of the
+kal_list and kal_rrec build together reached 5.6 GB (sampled every 3 s).
 
 Not run in CI
 -------------
