@@ -30,7 +30,7 @@ and a replay command. ``KAL_SEED=<seed> python -m pytest '<node>'``, run from
 the repository root, runs that node on the one seed. A replay can also name a
 whole file or folder. A node whose runs are all of other seeds is then
 reported as skipped, with its own seeds in the reason, and pytest fails when
-no run of the session had the seed.
+none of its runs had the seed.
 
 Verilator evaluates the model once at time 0, before cocotb has applied any
 write. In that evaluation each clock's previous value is taken from the
