@@ -1001,7 +1001,7 @@ RTL modules, so the RTL carries none of them.
    * - enc_out_long_stall
      - the UCI stream stalled for 64 cycles (R6)
 
-The last run merged 70 runs, and every test passed. The two collision runs of
+The last run merged 84 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
 Every file not listed below is at 100 % of both.
 
@@ -1014,26 +1014,24 @@ Every file not listed below is at 100 % of both.
      - Branches
      - Not reached
    * - kal_dec.sv
-     - 264/268
-     - 115/119
-     - saturation of the cycle count and of the trace metric, the frozen-run
-       counter at its limit
+     - 267/270
+     - 116/119
+     - saturation of the cycle count, the frozen-run counter at its limit
    * - kal_jobq.sv
-     - 307/317
-     - 105/110
-     - CTRL.ABORT while a descriptor, candidate list or payload is read and
-       in the lock decision, job cycle count at its limit
+     - 323/324
+     - 110/111
+     - job cycle count at its limit
    * - kal_list.sv
-     - 182/183
-     - 67/68
+     - 185/186
+     - 70/71
      - winner absolute metric above 2^20 - 1
    * - kal_srch_issue.sv
      - 113/114
      - 77/78
      - a job with an empty candidate list
    * - total
-     - 3192/3208 (99.5 %)
-     - 1289/1300 (99.2 %)
+     - 3277/3283 (99.8 %)
+     - 1320/1326 (99.5 %)
      -
 
 Every cover point above was hit at least once in that run.

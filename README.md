@@ -46,8 +46,8 @@ multiply driven net), `formal` and `mutants`, and it fails when any of them fail
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
 On a fresh clone, with the virtual environment and the ccache folder created from scratch, the last `.ci/run` passed
-in 22 min 39 s on an 8-core machine of 24 GiB that was also running one layout and a gate-level run (206 pytest nodes
-in 21 min 40 s, `make ci` done after 22 min 3 s). Without other load an earlier version with 180 nodes took 14 min
+in 25 min 39 s on an 8-core machine of 24 GiB that was also running one layout (221 pytest nodes in 22 min 33 s,
+`make ci` done after 25 min 8 s). Without other load an earlier version with 180 nodes took 14 min
 50 s.
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
@@ -86,7 +86,7 @@ Every figure names the make target that measured it. The targets of the requirem
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
-| RTL line and branch coverage, 44 cover points all hit | 99.5% / 99.2% | 90% | `coverage` |
+| RTL line and branch coverage, 44 cover points all hit | 99.8% / 99.5% | 90% | `coverage` |
 | Mutants killed (35 rows, one waived as equivalent) | 34 | all but two waived | `mutants` |
 
 The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
