@@ -33,6 +33,13 @@ class ReplayCount:
             terminalreporter.write_line(self.message, red=True, bold=True)
 
 
+def run_top(test_module, name):
+    """Runs one cocotb test of a top-level test module on kal_top."""
+    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
+        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
+    kal_sim.run("top", "kal_top", test_module, filelists=["kal_top"], test_filter=rf"\.{name}$")
+
+
 def pytest_configure(config):
     config.addinivalue_line("markers", "top: top-level tests of kal_top")
     if kal_sim.REPLAY_SEED and not config.pluginmanager.has_plugin("kal_replay"):

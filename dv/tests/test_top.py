@@ -8,6 +8,7 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import kal_sim
+from kal_pytest import run_top
 from kal_model import job as J
 from kal_model.encoder import encode_dci
 from kal_model.frontend import CCE_LLRS, gold_sequence, pdcch_c_init
@@ -899,14 +900,6 @@ async def capacity(dut):
 # PYTEST
 
 
-def run_top(test_filter):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top", filelists=["kal_top"], test_filter=test_filter)
-    if FIGURES.exists():
-        print(FIGURES.read_text())
-
-
 TOP_TESTS = ["pdcch_mix", "k_above_resolved_e", "attempt_malformed_al_code", "pdcch_random", "pbch_round_trip", "backpressure", "uci_stall", "corners", "slots_ahead_and_loss",
              "deadline_mid_leaf", "abort_waiting", "reset_cases", "latency", "capacity"]
 
@@ -914,4 +907,6 @@ TOP_TESTS = ["pdcch_mix", "k_above_resolved_e", "attempt_malformed_al_code", "pd
 @pytest.mark.top
 @pytest.mark.parametrize("name", TOP_TESTS)
 def test_kal_top(name):
-    run_top(rf"\.{name}$")
+    run_top("test_top", name)
+    if FIGURES.exists():
+        print(FIGURES.read_text())

@@ -3,7 +3,7 @@ import numpy as np
 import py3gpp
 import pytest
 
-import kal_sim
+from kal_pytest import run_top
 from kal_model import job as J
 from kal_model.construction import RM_PUNCTURE, RM_REPEAT, RM_SHORTEN, select_log2_n, select_rm_mode
 from kal_model.encoder import uci_pc_counts
@@ -607,6 +607,4 @@ TESTS = ["pdcch_code_corners", "pdcch_rnti_counts", "llr_extremes", "pbch_patter
 @pytest.mark.top
 @pytest.mark.parametrize("name", TESTS)
 def test_top_corners(name):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top_corners", filelists=["kal_top"], test_filter=rf"\.{name}$")
+    run_top("test_top_corners", name)

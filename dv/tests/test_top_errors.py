@@ -3,7 +3,7 @@ import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-import kal_sim
+from kal_pytest import run_top
 from kal_axi_err_mem import DECERR, EXOKAY, RESP_NAMES, SLVERR
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, Result, UciJob
@@ -795,6 +795,4 @@ ERROR_TESTS = ["descriptor_beat_errors", "job_read_errors", "result_write_errors
 @pytest.mark.top
 @pytest.mark.parametrize("name", ERROR_TESTS)
 def test_kal_top_errors(name):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top_errors", filelists=["kal_top"], test_filter=rf"\.{name}$")
+    run_top("test_top_errors", name)

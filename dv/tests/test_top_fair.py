@@ -3,7 +3,7 @@ import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-import kal_sim
+from kal_pytest import run_top
 from kal_axi_err_mem import DECERR, SLVERR
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob
@@ -518,6 +518,4 @@ TESTS = ["writer_fairness_results", "writer_fairness_bound", "writer_fairness_ma
 @pytest.mark.top
 @pytest.mark.parametrize("name", TESTS)
 def test_top_fair(name):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top_fair", filelists=["kal_top"], test_filter=rf"\.{name}$")
+    run_top("test_top_fair", name)

@@ -7,7 +7,7 @@ import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-import kal_sim
+from kal_pytest import run_top
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
@@ -1380,6 +1380,4 @@ HOST_TESTS = ["register_map", "axil_handshakes", "irq_causes", "counters_and_ban
 @pytest.mark.top
 @pytest.mark.parametrize("name", HOST_TESTS)
 def test_top_host(name):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top_host", filelists=["kal_top"], test_filter=rf"\.{name}$")
+    run_top("test_top_host", name)

@@ -6,7 +6,7 @@ import pytest
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge
 
-import kal_sim
+from kal_pytest import run_top
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
@@ -1005,6 +1005,4 @@ TESTS = ["packet_meets_bank_in_use", "match_beside_later_slot", "packets_with_on
 @pytest.mark.top
 @pytest.mark.parametrize("name", TESTS)
 def test_top_meet(name):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top_meet", filelists=["kal_top"], test_filter=rf"\.{name}$")
+    run_top("test_top_meet", name)

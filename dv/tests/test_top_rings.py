@@ -6,7 +6,7 @@ import py3gpp
 import pytest
 from cocotb.triggers import ClockCycles
 
-import kal_sim
+from kal_pytest import run_top
 from kal_model import job as J
 from kal_model.encoder import encode_uci
 from kal_model.job import Candidate, PbchJob, PdcchJob
@@ -418,6 +418,4 @@ TESTS = ["rings_mixed", "rings_priority", "uci_coded_bits", "abort_streaming_uci
 @pytest.mark.top
 @pytest.mark.parametrize("name", TESTS)
 def test_top_rings(name):
-    if not (kal_sim.REPO / "rtl" / "kal_top.f").exists():
-        pytest.fail("rtl/kal_top.f is missing, so the top-level tests cannot run")
-    kal_sim.run("top", "kal_top", "test_top_rings", filelists=["kal_top"], test_filter=rf"\.{name}$")
+    run_top("test_top_rings", name)
