@@ -240,6 +240,12 @@ async def packet_meets_bank_in_use(dut):
     await env.check_banks(banks, "two READY banks")
     await env.enable()
 
+    async def bank1_in_use():
+        for _ in range(200):
+            if (await env.read("BANK1_STATUS")) & REGS["BANK_IN_USE"]:
+                return
+        raise env.failure("BANK1_STATUS never showed IN_USE while the job on bank 1 ran")
+
     async def held_behind(job, number, label):
         """Offers packet `number` while `job` runs on the older bank and checks when its first beat is taken."""
         start = len(env.llr_beats)
@@ -290,11 +296,7 @@ async def packet_meets_bank_in_use(dut):
     # THE JOB DECODES
     job = await env.post_decode(PdcchJob(0x4010, RNTIS, cands, 4, 10, SCRAMBLE), packets[10].bank(), config,
                                 "slot 10, packet offered during the decode")
-    for _ in range(200):
-        if (await env.read("BANK1_STATUS")) & REGS["BANK_IN_USE"]:
-            break
-    else:
-        raise env.failure("BANK1_STATUS never showed IN_USE while the job on bank 1 ran")
+    await bank1_in_use()
     await held_behind(job, 13, "decode")
     env.expect(banks.packet(packets[13]) == 1, "model did not put the packet held in the decode in bank 1")
     await env.check_banks(banks, "packet taken after the decode")
@@ -302,11 +304,7 @@ async def packet_meets_bank_in_use(dut):
     # THE JOB READS THE NEWER BANK
     newer = await env.post_decode(PdcchJob(0x4013, RNTIS, cands, 4, 13, SCRAMBLE), packets[13].bank(), config,
                                   "slot 13 on the newer bank")
-    for _ in range(200):
-        if (await env.read("BANK1_STATUS")) & REGS["BANK_IN_USE"]:
-            break
-    else:
-        raise env.failure("BANK1_STATUS never showed IN_USE while the job on bank 1 ran")
+    await bank1_in_use()
     banks.in_use[1] = True
     start = len(env.llr_beats)
     await env.send(packets[14])
