@@ -20,6 +20,10 @@ PNR_PARAMS_kal_rrec ?= LOG_N_MAX 8
 PNR_PARAMS_kal_cons ?= LOG_N_MAX 7
 PNR_PARAMS_kal_enc ?= LOG_N_MAX 9
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
+# kal_srch keeps its hit table in flops, one entry per attempt, which the flow's memory guard counts as a 16 x 961
+# memory at ATTEMPTS 12
+PNR_MEMORY_MAX_BITS_kal_srch ?= 16384
+export SYNTH_MEMORY_MAX_BITS = $(or $(PNR_MEMORY_MAX_BITS_$(UNIT)),4096)
 
 # SRAM MACROS
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
