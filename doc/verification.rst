@@ -646,6 +646,65 @@ clear of ATTEMPT_CYCLES_MAX and a tick in the cycle a decode ends are not
 checked at the top. The first needs 65,535 events, and the others meet an
 event that the ports do not show.
 
+LLR intake tests
+~~~~~~~~~~~~~~~~
+
+``test_top_llr.py`` checks the per-CCE sums and erasure flags of the ingest
+banks through the result records. Its stream driver replaces the cocotbext-axi
+source. It drives ``s_axis_llr`` at falling edges with random idle cycles,
+checks that ``tready`` stays high within a packet, and keeps the model's bank
+set from the handshakes it sees. It also drives ``rst_n``, so a reset can start
+after a chosen beat, and a beat can already be offered in the cycle in which
+``rst_n`` rises. Every CCE of a slot is given a level of its own, so a sum read
+from a neighbouring CCE, from the other bank or from an earlier packet changes
+the normalization, and with it the metric of the record. Each record, the bank
+registers, the interrupt status and ``o_irq`` are compared with the model and
+the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - cce_edges
+     - Every aggregation level at CCE 0 and ending at CCE 127 of two full
+       banks, candidates whose only nonzero CCE is their first or their last,
+       weak CCEs at ERASE_THR 1 and 200, PBCH at FIRST_CCE 0 and 120, six beats
+       past the bank, and jobs that alternate between the banks.
+     - 601
+   * - readout_beside_packet
+     - A packet streams into one bank while two jobs of 48 mostly all-zero
+       candidates read the other, whose CCEs are strong in the bank written.
+       A packet then streams beside a job on the newer bank, and the next
+       packet waits on its first beat for the bank that job holds.
+     - 602
+   * - reset_mid_packet
+     - A reset inside CCE 1 while the source goes on with its packet, so the
+       rest of it is a new packet with the tuser of its first beat. A reset
+       while a job reads out beside a packet, with the next packet offered in
+       the cycle ``rst_n`` rises. Both first beats must land in bank 0.
+     - 603
+   * - expiry_while_waiting
+     - A bank expires while a job waits for its slot, and the packet for that
+       slot lands in the expired bank over other sums. A job that holds its
+       bank behind a UCI job reaches its deadline before it starts, with every
+       attempt SKIPPED and DEADLINE raised and counted.
+     - 604
+   * - traffic_611 to traffic_613
+     - Four slots of random length, contents and candidates, with jobs posted
+       before or after their packets and each packet streaming while the jobs
+       of the slot before may still run. Each seed has its own ERASE_THR (200,
+       0 and 400), NORM_TARGET, METRIC_THR and AXI4 backpressure.
+     - 611 to 613
+
+The seven tests simulate about 128,000 cycles. On a machine shared with two
+layout runs they took 100 s of wall time with two workers, start-up included.
+Both first beats after a reset were taken at the first rising edge with
+``rst_n`` high. The specification does not say in which cycle ``tready`` must
+rise after a reset, so the test only reports it.
+
 Requirement targets
 -------------------
 
