@@ -675,20 +675,24 @@ the specification.
        past the bank, and jobs that alternate between the banks.
      - 601
    * - readout_beside_packet
-     - A packet streams into one bank while two jobs of 48 mostly all-zero
-       candidates read the other, whose CCEs are strong in the bank written.
-       A packet then streams beside a job on the newer bank, and the next
-       packet waits on its first beat for the bank that job holds.
+     - A packet streams into one bank while two jobs read the other at
+       ERASE_THR 200, each with 44 candidates that end at prepare, an ERASED
+       one ending on a weak CCE before each ALL_ZERO one. Their CCEs are strong
+       in the bank written. A packet then streams beside a job on the newer
+       bank, and the next packet waits on its first beat for the bank that job
+       holds.
      - 602
    * - reset_mid_packet
      - A reset inside CCE 1 while the source goes on with its packet, so the
        rest of it is a new packet with the tuser of its first beat. A reset
        while a job reads out beside a packet, with the next packet offered in
-       the cycle ``rst_n`` rises. Both first beats must land in bank 0.
+       the cycle ``rst_n`` rises and a job waiting for it whose first
+       candidate is its last CCE. Both packets must land in bank 0.
      - 603
    * - expiry_while_waiting
      - A bank expires while a job waits for its slot, and the packet for that
-       slot lands in the expired bank over other sums. A job that holds its
+       slot lands in the expired bank over other sums, the job reading the
+       packet's last CCE first. A job that holds its
        bank behind a UCI job reaches its deadline before it starts, with every
        attempt SKIPPED and DEADLINE raised and counted.
      - 604
@@ -699,8 +703,9 @@ the specification.
        0 and 400), NORM_TARGET, METRIC_THR and AXI4 backpressure.
      - 611 to 613
 
-The seven tests simulate about 128,000 cycles. On a machine shared with two
-layout runs they took 100 s of wall time with two workers, start-up included.
+The seven tests simulate about 132,000 cycles. On a machine shared with two
+layout runs and other builds they took 100 to 140 s of wall time with two
+workers, start-up included.
 Both first beats after a reset were taken at the first rising edge with
 ``rst_n`` high. The specification does not say in which cycle ``tready`` must
 rise after a reset, so the test only reports it.

@@ -354,6 +354,13 @@ class IntakeEnv(RingsEnv):
                 return self.cycle
         raise self.failure(f"{label}: BANK{bank}_STATUS never showed IN_USE")
 
+    def result_span(self, job):
+        """First and last cycle of the job's result write."""
+        writes = self.result_writes(job, job.posted)
+        if not writes:
+            raise self.failure(f"{job.label}: no result write")
+        return min(writes), max(writes)
+
     def check_jobs(self):
         assert self.checked, "no job to check"
         statuses = [record.status for job in self.checked if job.expected for record in job.expected.attempts]
@@ -505,20 +512,27 @@ async def cce_edges(dut):
 
 
 def sparse_slot(rng):
-    """Slot with DCIs at CCEs 0, 8 and 112 and zeros from 16 to 111, whose job reads many all-zero candidates, so that
-    its read-outs follow each other closely."""
+    """Slot with DCIs at CCEs 0, 8 and 112, zeros from 16 to 111 and a weak CCE at every fourth of them. At ERASE_THR
+    200 its job reads ERASED and ALL_ZERO candidates in turn, so that its read-outs follow each other closely and a
+    weak CCE's sum comes just before an all-zero candidate."""
     slot = ProfileSlot(rng, levels(rng, 4, 30))
     dcis = [Candidate(0, 3, 40, 0), Candidate(8, 3, 60, 1), Candidate(112, 4, 40, 2)]
     for index, cand in enumerate(dcis):
         slot.dci(cand, RNTIS[index])
     slot.zero(16, 96)
-    cands = []
-    zero_cands = [Candidate(16 + 16 * c, 4, 40, c % 4) for c in range(6)]
-    zero_cands += [Candidate(16 + 8 * c, 3, 40, c % 4) for c in range(12)]
-    zero_cands += [Candidate(17 + 7 * c, 2, 30, c % 4) for c in range(13)]
+    for cce in range(16, 112, 4):
+        slot.weak(cce)
+    quick = []
+    for weak in (24, 40, 60, 76, 92, 108):
+        # an ERASED candidate that ends on a weak CCE, then an ALL_ZERO one, four times
+        wide = Candidate(weak - 15, 4, 40, 2) if weak >= 31 else Candidate(weak - 7, 3, 40, 2)
+        quick += [Candidate(weak, 0, 12, 0), Candidate(weak + 1, 0, 12, 1), Candidate(weak - 1, 1, 20, 2),
+                  Candidate(weak + 1, 1, 20, 3), Candidate(weak - 3, 2, 30, 0), Candidate(weak + 2, 0, 12, 1), wide,
+                  Candidate(weak + 2, 1, 20, 3)]
     decodes = dcis + [Candidate(8, 4, 40, 1), Candidate(104, 4, 40, 3)]
+    cands = []
     for c in range(48):
-        cands.append(decodes[c // 10] if c % 10 == 9 else zero_cands[(c - c // 10) % len(zero_cands)])
+        cands.append(decodes[c // 10] if c % 10 == 9 else quick[c - c // 10])
     return slot, cands
 
 
@@ -534,19 +548,21 @@ def dense_slot(rng):
 
 @cocotb.test()
 async def readout_beside_packet(dut):
-    """A packet streams into one bank while a job reads candidates out of the other, the same CCEs being all zero in
-    the bank read and strong in the bank written. Then a packet is written beside a job on the newer bank, and the
+    """A packet streams into one bank while a job reads candidates out of the other, the same CCEs being zero or weak
+    in the bank read and strong in the bank written. Then a packet is written beside a job on the newer bank, and the
     packet after it waits on its first beat for the bank that job holds."""
     env = await start_intake(dut, seed=602, idle=0.2)
     rng = np.random.default_rng(602)
-    config = J.Config()
+    config = J.Config(erase_thr=WEAK_THR)
+    await env.configure(erase_thr=WEAK_THR)
     sparse, sparse_cands = sparse_slot(rng)
     sent = await env.send(sparse.packet(0x0200), "slot 0x0200")
     bank_sparse = sent.landed[1].bank()
     zero_runs = [await env.pdcch(0x6200 + n, sparse_cands, 0x0200, bank_sparse, config, f"sparse job {n}")
                  for n in range(2)]
-    counts = record_statuses(zero_runs[0]).count(ATT["ALL_ZERO"])
-    assert counts >= 40, f"the sparse job has {counts} ALL_ZERO candidates in the model"
+    statuses = record_statuses(zero_runs[0])
+    assert statuses.count(ATT["ALL_ZERO"]) >= 15 and statuses.count(ATT["ERASED"]) >= 15, \
+        f"the sparse job reads {statuses} in the model"
     await env.enable()
     in_use_from = await env.wait_in_use(0, "sparse job")
 
@@ -556,7 +572,7 @@ async def readout_beside_packet(dut):
     bank_dense = sent.landed[1].bank()
     env.expect(sent.landed[0] == 1, f"packet beside the sparse jobs landed in bank {sent.landed[0]}")
     await env.drain()
-    result_start = min(env.result_writes(zero_runs[1], zero_runs[1].posted))
+    result_start, _ = env.result_span(zero_runs[1])
     if not sent.first > in_use_from or not sent.last < result_start:
         raise env.failure(f"the packet streamed in cycles {sent.first} to {sent.last}, not inside the sparse jobs "
                           f"(bank 0 in use from cycle {in_use_from}, last result write from cycle {result_start})")
@@ -576,17 +592,17 @@ async def readout_beside_packet(dut):
     await beside.done.wait()
     await held.done.wait()
     await env.drain()
-    writes = env.result_writes(runner, runner.posted)
+    write_start, write_end = env.result_span(runner)
     env.expect(beside.landed[0] == 0 and held.landed[0] == 1, f"packets landed in banks {beside.landed[0]} and "
                                                               f"{held.landed[0]}, expected 0 and 1")
-    env.expect(beside.first > in_use_from and beside.last < min(writes),
+    env.expect(beside.first > in_use_from and beside.last < write_start,
                f"packet beside the job streamed in cycles {beside.first} to {beside.last}, not inside the job (bank 1 "
-               f"in use from cycle {in_use_from}, result write from cycle {min(writes)})")
+               f"in use from cycle {in_use_from}, result write from cycle {write_start})")
     env.expect(held.first > held.offered, f"the packet for the bank in use was taken at once at cycle {held.first}")
-    env.expect(held.first <= max(writes), f"the held packet was taken at cycle {held.first}, after the result write "
-                                          f"of the job on its bank ended at cycle {max(writes)}")
+    env.expect(held.first <= write_end, f"the held packet was taken at cycle {held.first}, after the result write of "
+                                        f"the job on its bank ended at cycle {write_end}")
     cocotb.log.info(f"job on the newer bank from cycle {in_use_from}, held packet offered at cycle {held.offered} and "
-                    f"taken at cycle {held.first}, result written in cycles {min(writes)} to {max(writes)}")
+                    f"taken at cycle {held.first}, result written in cycles {write_start} to {write_end}")
     env.check_jobs()
 
     # jobs on the two new packets
@@ -621,15 +637,15 @@ def reset_slot(rng):
 
 
 def short_slot(rng, cces):
-    """A packet of `cces` complete CCEs with DCIs at its first and last CCEs."""
+    """A packet of `cces` complete CCEs with DCIs at its first and last CCEs. The list starts at its last CCE."""
     slot = ProfileSlot(rng, levels(rng, 8, 50))
     last = cces - 1
     dcis = [Candidate(0, 0, 12, 0), Candidate(1, 2, 40, 1), Candidate(last - 8, 3, 40, 2), Candidate(last, 0, 16, 3)]
     for index, cand in enumerate(dcis):
         slot.dci(cand, RNTIS[(index + 4) % 8])
     slot.zero(8, 8)
-    cands = dcis + [Candidate(0, 4, 40, 0), Candidate(last - 15, 4, 40, 1), Candidate(cces, 0, 12, 2),
-                    Candidate(last, 1, 12, 3), Candidate(8, 3, 40, 0)]
+    cands = [dcis[3]] + dcis[:3] + [Candidate(0, 4, 40, 0), Candidate(last - 15, 4, 40, 1), Candidate(cces, 0, 12, 2),
+                                    Candidate(last, 1, 12, 3), Candidate(8, 3, 40, 0)]
     return slot, cands, list(range(len(dcis)))
 
 
@@ -690,6 +706,8 @@ async def reset_mid_packet(dut):
     if env.result_writes(reader, reader.posted):
         raise env.failure("the job beside the packet wrote its result before the reset, so the reset did not cut it")
     await env.after_reset()
+    waiting = await env.pdcch(0x6304, fresh_cands, 0x0B41, None, config, "packet after a reset")
+    await env.enable()
     await first.done.wait()
     env.expect(dropped.dropped and dropped.landed is None, "the packet cut by the reset completed")
     bank, received = first.landed
@@ -699,11 +717,10 @@ async def reset_mid_packet(dut):
     cocotb.log.info(f"packet after the reset: offered {first.offered - env.stream.released} and taken "
                     f"{first.first - env.stream.released} cycles after the first rising edge with rst_n high")
     env.expect(first.offered == env.stream.released, "the packet after the reset was not offered at the first edge")
-    await env.check_banks("packet after a reset")
-    await env.expect_reg("HIGH_CONSUMER", 0, "after a reset")
-    posted = await env.pdcch(0x6304, fresh_cands, 0x0B41, fresh_packet.bank(), config, "packet after a reset")
-    expect_model(posted, fresh_clean, "packet after a reset")
-    await env.enable()
+    env.bank_ready([waiting], fresh_packet.bank())
+    expect_model(waiting, fresh_clean, "packet after a reset")
+    fetched = env.fetched(waiting, waiting.posted)
+    cocotb.log.info(f"job for the packet after the reset fetched at cycle {fetched}, tlast at cycle {first.last}")
     await env.drain()
     env.check_jobs()
     await env.check_banks("end")
@@ -756,8 +773,10 @@ async def expiry_while_waiting(dut):
     new_dcis = [Candidate(32, 4, 40, 0), Candidate(48, 3, 40, 1), Candidate(56, 2, 30, 2), Candidate(63, 0, 12, 3)]
     for index, cand in enumerate(new_dcis):
         new.dci(cand, RNTIS[index + 4])
-    new_cands = new_dcis + [Candidate(0, 3, 40, 0), Candidate(8, 4, 60, 1), Candidate(28, 0, 12, 3),
-                            Candidate(60, 2, 20, 0), Candidate(64, 0, 12, 1), Candidate(56, 3, 40, 2)]
+    # the first read-out after the tlast beat is of the packet's last complete CCE
+    new_cands = [new_dcis[3], Candidate(60, 2, 20, 0)] + new_dcis[:3] + [
+        Candidate(0, 3, 40, 0), Candidate(8, 4, 60, 1), Candidate(28, 0, 12, 3), Candidate(64, 0, 12, 1),
+        Candidate(56, 3, 40, 2)]
     waiting = await env.pdcch(0x6402, new_cands, 0x0402, None, config, "job waiting over an expiry")
     await env.wait_status(REGS["STATUS_WAITING"])
     await env.tick()
@@ -768,8 +787,8 @@ async def expiry_while_waiting(dut):
                                     f"bank 0")
     env.bank_ready([waiting], sent.landed[1].bank())
     statuses = record_statuses(waiting)
-    assert statuses[4:7] == [ATT["ALL_ZERO"]] * 3 and statuses[8] == ATT["MALFORMED"], f"model statuses {statuses}"
-    expect_model(waiting, range(len(new_dcis)), "job waiting over an expiry")
+    assert statuses[5:8] == [ATT["ALL_ZERO"]] * 3 and statuses[8] == ATT["MALFORMED"], f"model statuses {statuses}"
+    expect_model(waiting, [0, 2, 3, 4], "job waiting over an expiry")
     await env.drain()
     env.check_jobs()
     await env.check_banks("job done on the refilled bank")
@@ -915,8 +934,7 @@ async def traffic(dut, seed):
         number = (number + pick.randint(1, 3)) & 0xFFFF
     await env.drain()
     env.set_backpressure(0.0)
-    beside = sum(any(max(env.result_writes(job, job.posted)) > packets[i].first for job in slot_jobs[i - 1])
-                 for i in range(1, 4))
+    beside = sum(any(env.result_span(job)[1] > packets[i].first for job in slot_jobs[i - 1]) for i in range(1, 4))
     cocotb.log.info(f"seed {seed}: {config}, AXI4 backpressure {backpressure}, {beside} of 3 packets started while a "
                     f"job of the slot before had not retired")
     env.check_jobs()
