@@ -262,7 +262,9 @@ counter and register to the reset values given below.
   memory must be reset with the block, as AXI requires.
 - A reset in the middle of an LLR packet drops the rest of it. The next beat
   accepted after reset is taken as the first beat of a new packet, and its
-  ``tuser`` is its slot number.
+  ``tuser`` is its slot number. ``s_axis_llr_tready`` is high in the first
+  cycle after reset, so the first clock edge with ``rst_n`` high may already
+  take that beat.
 - A reset in the middle of a UCI packet ends it without ``tlast``. The stream's
   consumer must be reset with the block.
 

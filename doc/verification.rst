@@ -706,9 +706,9 @@ the specification.
 The seven tests simulate about 132,000 cycles. On a machine shared with two
 layout runs and other builds they took 100 to 140 s of wall time with two
 workers, start-up included.
-Both first beats after a reset were taken at the first rising edge with
-``rst_n`` high. The specification does not say in which cycle ``tready`` must
-rise after a reset, so the test only reports it.
+
+A packet offered in the cycle in which ``rst_n`` rises must have its first
+beat taken at the first rising edge with ``rst_n`` high.
 
 Requirement targets
 -------------------

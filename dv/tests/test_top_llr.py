@@ -717,6 +717,7 @@ async def reset_mid_packet(dut):
     cocotb.log.info(f"packet after the reset: offered {first.offered - env.stream.released} and taken "
                     f"{first.first - env.stream.released} cycles after the first rising edge with rst_n high")
     env.expect(first.offered == env.stream.released, "the packet after the reset was not offered at the first edge")
+    env.expect(first.first == env.stream.released, "the packet after the reset was not taken at the first edge")
     env.bank_ready([waiting], fresh_packet.bank())
     expect_model(waiting, fresh_clean, "packet after a reset")
     fetched = env.fetched(waiting, waiting.posted)
