@@ -541,9 +541,10 @@ in the test, and results come from the job model.
 
 A wrap at SIZE s takes 2^s + 1 jobs per ring, so the regression wraps SIZE 1
 to 5, and ``KAL_HOST_WRAP_MAX=12`` wraps every size in about 250,000 cycles
-(run by hand up to 8). Counter saturation, WATCHDOG and the wraps of
-SLOT_TICK_COUNT and DROPPED_BEATS are left to ``test_regs.py``, and most other
-rules of the Concurrency section to ``test_top_meet.py``.
+(run by hand up to 8). WATCHDOG and the wraps of SLOT_TICK_COUNT and
+DROPPED_BEATS are left to ``test_regs.py``, counter saturation to
+``test_regs.py`` and a long test of ``test_top_meet.py``, and most other rules
+of the Concurrency section to ``test_top_meet.py``.
 
 Concurrency tests
 ~~~~~~~~~~~~~~~~~
@@ -562,10 +563,18 @@ no descriptor is read before the PRODUCER write that covers it has taken
 effect. Results come from the job model and bank states from its bank set.
 
 Some events are not visible at the ports: a job starting to wait, a job
-matching its bank, and the end of an abort. We sweep those one cycle at a
-time. For the first two the test checks that the outcome switches exactly once
-between the two results the specification allows. The end of an abort is taken
-from the rise of ``o_irq`` for ABORT_DONE.
+matching its bank, the end of an abort and the end of an attempt. We sweep the
+first two one cycle at a time, and the test checks that the outcome switches
+exactly once between the two results the specification allows. The end of an
+abort is taken from the rise of ``o_irq`` for ABORT_DONE.
+
+The end of an attempt shows only as the update of ATTEMPT_CYCLES_LAST and
+ATTEMPT_CYCLES_MAX, and the port takes a register read every second cycle. We
+therefore run the same job twice with its reads one cycle apart, which fixes
+the cycle of the update, and aim the write, tick or abort of the later runs at
+it. A job on a READY bank from an idle block keeps its timing, and every later
+run must find the update where the first two did. We take that update as the
+cycle in which the decode ends, because the specification names no other.
 
 .. list-table::
    :header-rows: 1
@@ -638,13 +647,46 @@ from the rise of ``o_irq`` for ABORT_DONE.
        cycles apart. Every descriptor is read once, in ring order, and not
        before the cycle after its PRODUCER write takes effect.
      - 411
+   * - abort_meets_failing_fetch
+     - CTRL.ABORT while a descriptor read with SLVERR or DECERR is in
+       flight, on both rings, with a beat held or meeting the cycles from two
+       before to two after its last beat. The read is handled as a
+       descriptor read error (FETCH_ERROR counted once, FETCH_ERR_*, CONSUMER
+       stepped before ABORT_DONE, no DONE bit, nothing written). The job
+       behind ends ABORTED if its descriptor read began by the cycle after
+       the abort took effect, and otherwise waits for ENABLE and runs.
+     - 414
+   * - max_clear_at_attempt_end
+     - ATTEMPT_CYCLES_MAX cleared from three cycles before to three cycles
+       after the end of a job's second attempt, which is shorter than the
+       first, so a lost clear and a clear that wins both show.
+     - 415
+   * - tick_at_decode_end
+     - The tick that expires the bank of a one-attempt job, from three
+       cycles before to three cycles after its decode end and twice inside
+       the decode. A decode that ends in the tick's cycle keeps its HIT and
+       raises no DEADLINE. An ABORTED one raises and counts DEADLINE and must
+       stop within 16 cycles of the tick.
+     - 416
+   * - abort_stop_in_decode
+     - CTRL.ABORT at nine points of an N = 512, L = 8 decode with eight
+       RNTIs, up to the cycle before its end, each point twice. The attempt
+       must be ABORTED and stop within 16 cycles.
+     - 417
+   * - counter_saturation
+     - ERR_COUNT_FETCH through 65,538 descriptor read errors. It stays at
+       65,535, every further error still sets FETCH_ERROR and ``o_irq``, and
+       after a clear it counts 1. Skipped unless ``KAL_MEET_LONG=1``.
+     - 413
 
-The twelve tests simulate about 44,000 cycles. On a machine shared with two
-layout runs that took 95 to 150 s in the simulator and 80 to 125 s of wall
-time with two workers, start-up included. Counter saturation, the
-clear of ATTEMPT_CYCLES_MAX and a tick in the cycle a decode ends are not
-checked at the top. The first needs 65,535 events, and the others meet an
-event that the ports do not show.
+The sixteen tests of the regression simulate about 83,000 cycles. On a machine
+shared with two layout runs they took 103 s in the simulator and 79 s of wall
+time with two workers, start-up included. counter_saturation needs 738,700
+cycles and took 609 s, so it runs only by hand.
+
+Where CTRL.ABORT takes effect in the cycle in which an attempt's decode ends,
+the specification states no outcome, so abort_stop_in_decode aims at the cycle
+before it at the latest.
 
 Requirement targets
 -------------------

@@ -69,6 +69,7 @@ class KalAxiErrMem:
         self.latency = 0
         self.write_response_delay = 0  # fixed cycles added before every write response
         self.junk = False  # random rid, bid and rlast, which the block must ignore
+        self.read_hold = None  # called with (burst, beat) before a read beat is offered, true holds it back
         self._clear_state()
         self.driven = {}
         for name in ("awready", "wready", "bvalid", "arready", "rvalid", "rlast", "bid", "bresp", "rid", "rresp"):
@@ -125,6 +126,9 @@ class KalAxiErrMem:
         self.b_valid = 0
         self.pending_r = None
         self.pending_b = None
+
+    def _held(self):
+        return self.read_hold is not None and self.read_hold(self.read_current, self.read_beat)
 
     def _pause(self):
         return self.busy > 0 and self.rng.random() < self.busy
@@ -195,7 +199,7 @@ class KalAxiErrMem:
                 if self.read_current is None and self.read_queue and self.read_queue[0].ready_cycle <= self.cycle:
                     self.read_current = self.read_queue.popleft()
                     self.read_beat = 0
-                if self.read_current is not None and not self._pause():
+                if self.read_current is not None and not self._pause() and not self._held():
                     burst = self.read_current
                     address = burst.address + BEAT_BYTES * self.read_beat
                     if self.on_read:

@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -6,12 +7,13 @@ import pytest
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from kal_axi_err_mem import DECERR, RESP_NAMES, SLVERR
 from kal_pytest import run_top
 from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from kal_rings_env import RingsEnv
-from kal_top_env import CLOCK_NS, REGS
+from kal_top_env import CLOCK_NS, REGS, RING_REG, TopEnv
 
 RNTIS = (0x1234, 0xBEEF, 0x0001, 0x7FFF, 0x8000, 0x4A4A, 0x0F0F, 0xC3C3)
 SCRAMBLE = ((41, 0x1234), (617, 0x0000), (3, 0x0005), (1007, 0xFFFF))
@@ -183,8 +185,8 @@ class MeetEnv(RingsEnv):
                                    publish=publish)
 
 
-async def start_meet(dut, seed, high_size=4, low_size=2, deadline=15, wait=15):
-    env = MeetEnv(dut, seed=seed, watchdog_cycles=100_000)
+async def start_meet(dut, seed, high_size=4, low_size=2, deadline=15, wait=15, memory="ram"):
+    env = MeetEnv(dut, seed=seed, watchdog_cycles=100_000, memory=memory)
     await env.start()
     await env.setup_rings(high_size=high_size, low_size=low_size)
     await env.configure(deadline=deadline, wait=wait)
@@ -884,6 +886,428 @@ async def ctrl_write_at_abort_done(dut):
     env.finish()
 
 
+def release_at(env, hold, k):
+    """Ends the hold of a read beat in window k."""
+
+    def hook(now):
+        if now == k:
+            hold["burst"] = None
+            env.on_fall.remove(hook)
+
+    env.on_fall.append(hook)
+
+
+@cocotb.test()
+async def abort_meets_failing_fetch(dut):
+    """CTRL.ABORT while a descriptor read that returns SLVERR or DECERR is in flight: with its first beat held, after
+    its error beat, and meeting the windows from two before to two after its last beat, and once well after that
+    beat. The descriptor is
+    discarded as a descriptor read error in every case. FETCH_ERROR is raised and counted once, FETCH_ERR_* name it,
+    CONSUMER steps past it before the abort completes, nothing is written for it and no DONE bit is set for it. The
+    job behind it ends ABORTED if its descriptor read started before the abort took effect, and otherwise stays in
+    its ring until ENABLE is set again and then runs in full."""
+    env = await start_meet(dut, seed=414, memory="error")
+    mem = env.ram
+    rng = np.random.default_rng(414)
+    config = J.Config()
+    packet = slot_packet(rng, 3, SHORT_CANDS, cces=8)
+    await env.send(packet)
+    await env.write("IRQ_ENABLE", REGS["IRQ_ABORT_DONE"])
+    await env.enable()
+    hold = {"burst": None, "beat": None}
+    mem.read_hold = lambda burst, beat: burst.address == hold["burst"] and beat == hold["beat"]
+    # (ring, descriptor, failing beats, response, beat held at the abort or the abort's window from the last beat)
+    cases = [
+        (0, "PDCCH", (0,), SLVERR, ("held", 0)),
+        (1, "UCI", (7,), DECERR, ("held", 0)),
+        (0, "PBCH", (2,), DECERR, ("held", 5)),
+        (1, "UCI", (0, 3), SLVERR, ("held", 6)),
+        (0, "PDCCH", (7,), SLVERR, ("last", None)),
+        (0, "PDCCH", (7,), SLVERR, ("last", 0)),
+        (0, "PDCCH", (7,), DECERR, ("last", -1)),
+        (1, "UCI", (6,), SLVERR, ("last", 1)),
+        (0, "PBCH", None, DECERR, ("last", 2)),
+        (1, "UCI", (7,), DECERR, ("last", 0)),
+        (0, "PDCCH", (5,), SLVERR, ("last", 1)),
+        (1, "UCI", None, SLVERR, ("last", 2)),
+        (0, "PDCCH", (7,), DECERR, ("last", -2)),
+    ]
+    retired = {0: 0, 1: 0}
+    errors = 0
+    delay = None
+    seen = set()
+    uci_jobs = []
+    for trial, (ring, kind, beats, resp, (phase, where)) in enumerate(cases):
+        tag = 0x5400 + trial
+        label = f"{kind} descriptor, {RESP_NAMES[resp]} on beats {beats or 'all'}, abort at {phase} {where}"
+        if kind == "UCI":
+            job = await env.post_uci(tag, random_payload(rng, 40), 200, label=label, publish=False)
+        elif kind == "PBCH":
+            job = await env.post_decode(PbchJob(tag, 0, 17, slot=3), None, config, label, publish=False)
+        else:
+            job = await env.post_decode(PdcchJob(tag, RNTIS[:2], SHORT_CANDS, 2, 3, SCRAMBLE), None, config, label,
+                                        publish=False)
+        env.jobs.remove(job)  # its descriptor is discarded, so no result may be written
+        if ring == 0:
+            behind = await env.post_decode(PdcchJob(0x5450 + trial, RNTIS[:2], SHORT_CANDS, 2, 3, SCRAMBLE),
+                                           packet.bank(), config, f"{label}, job behind", publish=False)
+        else:
+            behind = await env.post_uci(0x5450 + trial, random_payload(rng, 20), 100, label=f"{label}, job behind",
+                                        publish=False)
+        mem.add_error("read", job.desc_addr, J.DESC_BYTES, resp, beats=beats, bursts=1)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        writes = len(env.write_log)
+        bursts = len(mem.bursts)
+        marks = len(env.addresses)
+        hold.update(burst=job.desc_addr, beat=0 if phase == "last" else where)
+
+        await env.publish_jobs(ring)
+        for _ in range(500):
+            if any(b.address == job.desc_addr for b in mem.bursts[bursts:]):
+                break
+            await ClockCycles(dut.clk, 2)
+        else:
+            raise env.failure(f"{label}: the descriptor was never read")
+        burst = next(b for b in mem.bursts[bursts:] if b.address == job.desc_addr)
+        await ClockCycles(dut.clk, 6)
+        ends = len(env.read_ends)
+        if phase == "held":
+            abort = await env.axil.finish(env.axil.write_access(REGS["CTRL"], 3))
+            await ClockCycles(dut.clk, 6)
+            hold["burst"] = None
+        else:
+            release = window() + 4
+            release_at(env, hold, release)
+            # the first run of this kind aborts well after the read and gives the delay from release to last beat
+            aim = release + 20 if delay is None else release + delay + where - 1
+            abort = await env.axil.finish(env.axil.write_access(REGS["CTRL"], 3, at=aim))
+        met = abort.accepted + 1
+
+        # CONSUMER read back to back until ABORT_DONE has raised o_irq
+        polls = []
+        start = env.cycle
+        while True:
+            access = await env.axil.finish(env.axil.read_access(REGS[f"{RING_REG[ring]}_CONSUMER"]))
+            polls.append((access.address_window, access.rdata))
+            rise = env.irq_rise_after(met)
+            if rise is not None and access.address_window > rise:
+                break
+            if env.cycle - start > 4000:
+                raise env.failure(f"{label}: ABORT_DONE never raised o_irq")
+        last = env.read_ends[ends] if len(env.read_ends) > ends else None
+        if phase == "last":
+            if delay is None:
+                delay = last - release
+                label = f"{kind} descriptor, {RESP_NAMES[resp]} on beats {beats or 'all'}, abort {met - last} " \
+                        f"cycles after the last beat"
+            seen.add(sign(met - last))
+        behind_reads = [k for k, _, channel, address, _ in env.addresses[marks:]
+                        if channel == "ar" and address == behind.desc_addr]
+        held = bool(behind_reads)
+        cocotb.log.info(f"{label}: abort met window {met}, last descriptor beat in window {last}, job behind fetched "
+                        f"in window {behind_reads[:1]}, ABORT_DONE raised o_irq in window {rise}")
+        env.expect(burst.failed and burst.beats == 8 and len(burst.beat_cycles) == 8,
+                   f"{label}: the descriptor read was not one failing burst of 8 beats")
+        if phase == "held":
+            env.expect(last is not None and last > met, f"{label}: the last descriptor beat in window {last} came "
+                                                        f"before the abort met window {met}")
+        env.expect(not held or behind_reads[0] <= met + 1, f"{label}: the job behind was fetched in window "
+                                                           f"{behind_reads[0] if held else None}, after the abort "
+                                                           f"met window {met}")
+        size = 1 << env.ring_size[ring]
+        done = (retired[ring] + 1 + held) % size
+        stale = [(k, value) for k, value in polls if value != done and k >= rise]
+        env.expect(not stale, f"{label}: CONSUMER read {stale[:1]} (window, value) when ABORT_DONE was already set, "
+                              f"expected {done}")
+        early = [k for k, value in polls if value != retired[ring] % size and last is not None and k <= last]
+        env.expect(not early, f"{label}: CONSUMER stepped by window {early[:1]}, before the last beat in {last}")
+        errors += 1
+        retired[ring] += 1 + held
+        done_bit = (REGS["IRQ_DONE_HIGH"], REGS["IRQ_DONE_LOW"])[ring] if held else 0
+        if held:
+            behind.expected = J.all_skipped(behind.raw, J.JOB_ABORTED) if ring == 0 else \
+                J.Result(tag=behind.expected.tag, status=J.JOB_ABORTED, mode=J.MODE_CODE_UCI)
+        elif ring == 1:
+            uci_jobs.append(behind)
+
+        await env.expect_reg("IRQ_STATUS", REGS["IRQ_FETCH_ERROR"] | REGS["IRQ_ABORT_DONE"] | done_bit, label)
+        await env.expect_reg("CTRL", 0, label)
+        await env.expect_reg("STATUS", 0, label)
+        await env.expect_reg("ERR_COUNT_FETCH", errors, label)
+        await env.expect_reg("FETCH_ERR_INFO", job.index | ring << 16, label)
+        await env.expect_reg("FETCH_ERR_ADDR_LO", job.desc_addr & 0xFFFFFFFF, label)
+        await env.expect_reg("FETCH_ERR_ADDR_HI", job.desc_addr >> 32, label)
+        await ClockCycles(dut.clk, 40)
+        stray = [w for w in env.write_log[writes:] if not behind.result_addr <= w[1] < behind.result_addr + 64]
+        env.expect(not stray, f"{label}: memory written outside the result of the job behind at {stray[:2]}")
+        if job.read_addr is not None:
+            env.expect(env.first_read(job.read_addr, 8, job.posted) is None,
+                       f"{label}: the candidate list or payload was read")
+        if held:
+            await env.enable()
+            continue
+
+        # the job behind runs once ENABLE is set again
+        env.expect(env.fetched(behind, behind.posted) is None, f"{label}: the job behind was fetched")
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        await env.enable()
+        retired[ring] += 1
+        await env.wait_consumer(ring, retired[ring] % size, poll=16)
+        await env.expect_reg("IRQ_STATUS", (REGS["IRQ_DONE_HIGH"], REGS["IRQ_DONE_LOW"])[ring], f"{label}, job behind")
+    env.expect({-1, 0, 1} <= seen, f"aborts met the last descriptor beat only at {seen}")
+    for name in ("AXI", "MALFORMED", "RESULT"):
+        await env.expect_reg(f"ERR_COUNT_{name}", 0, "end")
+    await env.wait_idle()
+    env.check_results()
+    env.check_uci_stream(uci_jobs)
+    env.finish()
+
+
+# ATTEMPT ENDS
+
+
+def poll_register(env, name, first, last):
+    """Queues reads of `name` for every second window from `first` to `last`, which is as fast as the port takes
+    them. Returns the accesses."""
+    return [env.axil.read_access(REGS[name], at=k) for k in range(first, last, 2)]
+
+
+async def polled(env, accesses):
+    for access in accesses:
+        await env.axil.finish(access)
+    return [(access.address_window, access.rdata) for access in accesses]
+
+
+def change_windows(polls, old, new=None):
+    """Windows [low, high] in which the event happened that changed the register from `old` (to `new`). A read in
+    window k returns the value registered before the events of window k."""
+    for (k0, v0), (k1, v1) in zip(polls, polls[1:]):
+        if v0 == old and v1 != old and (new is None or v1 == new):
+            return k0, k1 - 1
+    return None
+
+
+def narrow(bounds, found, label):
+    """Intersects the window range of one run with that of the earlier runs."""
+    if found is None:
+        raise AssertionError(f"{label}: the polled register never showed the attempt's end")
+    low, high = found if bounds is None else (max(bounds[0], found[0]), min(bounds[1], found[1]))
+    if low > high:
+        raise AssertionError(f"{label}: the attempt ended {found} cycles after PRODUCER, earlier runs {bounds}")
+    return low, high
+
+
+@cocotb.test()
+async def max_clear_at_attempt_end(dut):
+    """ATTEMPT_CYCLES_MAX cleared from three cycles before to three cycles after the cycle in which the last attempt
+    of a job ends and ATTEMPT_CYCLES_LAST takes its cycles. The first attempt is the longer one, so MAX reads the
+    second attempt's cycles when the clear comes first, as the specification states for the same cycle, 0 when it
+    comes after, and the first attempt's cycles if the clear were lost."""
+    env = await start_meet(dut, seed=415)
+    rng = np.random.default_rng(415)
+    config = J.Config()
+    cands = [LONG_CANDS[0], SHORT_CANDS[1]]
+    packet = slot_packet(rng, 5, cands, cces=8)
+    await env.send(packet)
+    await env.enable()
+    end = None  # windows from the PRODUCER handshakes to the last attempt's end
+    seen = set()
+    for trial, offset in enumerate([None, None, 0, -1, 1, 0, -2, 2, -3, 3]):
+        label = f"clear {offset} cycles from the attempt end" if offset is not None else f"calibration run {trial}"
+        job = await env.post_decode(PdcchJob(0x5600 + trial, RNTIS[:2], cands, 2, 5, SCRAMBLE), packet.bank(),
+                                    config, label, publish=False)
+        await env.write("ATTEMPT_CYCLES_MAX", 0)
+        at = window() + 4
+        producer = env.axil.write_access(REGS["HIGH_PRODUCER"], env.producer[0], at=at)
+        if offset is None:
+            reads = poll_register(env, "ATTEMPT_CYCLES_LAST", at + trial, at + 2_000)
+        else:
+            target = at + end[0]
+            reads = poll_register(env, "ATTEMPT_CYCLES_LAST", target - 20 + trial % 2, target + 20)
+            clear = env.axil.write_access(REGS["ATTEMPT_CYCLES_MAX"], 0, at=target + offset - 1)
+        await env.axil.finish(producer)
+        job.posted = env.cycle
+        polls = await polled(env, reads)
+        await env.wait_consumer(0, env.producer[0], poll=16)
+        first, last = record_cycles(env, job)
+        env.expect(first > last, f"{label}: attempt cycles {first} and {last}, so the case cannot tell a lost clear")
+        found = change_windows(polls, first, last)
+        found = None if found is None else (found[0] - producer.accepted, found[1] - producer.accepted)
+        if offset is None:
+            end = narrow(end, found, label)
+            want = first
+            if trial == 1:
+                env.expect(end[0] == end[1], f"{label}: two runs left the attempt end at {end} cycles")
+                cocotb.log.info(f"the last attempt ends {end[0]} cycles after PRODUCER, attempts of {first} and "
+                                f"{last} cycles")
+        else:
+            narrow(end, found, label)
+            meet = clear.accepted + 1 - (producer.accepted + end[0])
+            seen.add(sign(meet))
+            want = last if meet <= 0 else 0
+            label = f"clear {meet} cycles from the attempt end"
+        await env.expect_reg("ATTEMPT_CYCLES_LAST", last, label)
+        got = await env.expect_reg("ATTEMPT_CYCLES_MAX", want, label)
+        cocotb.log.info(f"{label}: ATTEMPT_CYCLES_MAX reads {got}")
+    env.expect({-1, 0, 1} <= seen, f"clears met the attempt end only at {seen}")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
+@cocotb.test()
+async def tick_at_decode_end(dut):
+    """The slot tick that expires the bank of a one-attempt job, from three cycles before to three cycles after the
+    cycle in which the attempt's decode ends and ATTEMPT_CYCLES_MAX takes its cycles, and twice well inside the
+    decode. A decode that ends in the tick's cycle or earlier keeps its outcome, so the job is OK in full and no
+    DEADLINE is raised. One still decoding after it is ABORTED, stops within 16 cycles of the tick, and raises and
+    counts DEADLINE."""
+    env = await start_meet(dut, seed=416, deadline=1)
+    rng = np.random.default_rng(416)
+    config = J.Config()
+    cands = SHORT_CANDS[:1]
+    packet = slot_packet(rng, 6, cands, cces=8)
+    await env.enable()
+    end = None  # windows from the PRODUCER handshakes to the decode end
+    seen = set()
+    deadlines = 0
+    for trial, offset in enumerate([None, None, 0, -1, 1, 0, -2, 2, -3, 3, -60, -30]):
+        label = f"tick {offset} cycles from the decode end" if offset is not None else f"calibration run {trial}"
+        await env.send(packet)
+        job = await env.post_decode(PdcchJob(0x5700 + trial, RNTIS[:2], cands, 2, 6, SCRAMBLE), packet.bank(), config,
+                                    label, publish=False)
+        full = J.outcomes(job.raw, job.cand_raw, packet.bank(), config)
+        env.expect(full[0].status == J.ATT["HIT"], f"{label}: the model's attempt is {full[0].status}, not a HIT")
+        await env.write("ATTEMPT_CYCLES_MAX", 0)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        at = window() + 4
+        producer = env.axil.write_access(REGS["HIGH_PRODUCER"], env.producer[0], at=at)
+        if offset is None:
+            reads = poll_register(env, "ATTEMPT_CYCLES_MAX", at + trial, at + 1_000)
+        else:
+            target = at + end[0]
+            reads = poll_register(env, "ATTEMPT_CYCLES_MAX", target + min(offset, 0) - 6 + trial % 2, target + 40)
+            env.tick_at.add(target + offset)
+        await env.axil.finish(producer)
+        job.posted = env.cycle
+        polls = await polled(env, reads)
+        await env.wait_consumer(0, env.producer[0], poll=16)
+        got = env.read_result(job.result_addr)
+        cycles = record_cycles(env, job)[0]
+        found = change_windows(polls, 0)
+        if offset is None:
+            found = None if found is None else (found[0] - producer.accepted, found[1] - producer.accepted)
+            end = narrow(end, found, label)
+            if trial == 1:
+                env.expect(end[0] == end[1], f"{label}: two runs left the decode end at {end} cycles")
+                cocotb.log.info(f"the decode ends {end[0]} cycles after PRODUCER, in {cycles} cycles")
+            await env.tick()
+            kept = True
+        else:
+            tick = min(env.tick_at)
+            env.tick_at.clear()
+            meet = tick - (producer.accepted + end[0])
+            seen.add(sign(meet))
+            label = f"tick {meet} cycles from the decode end"
+            kept = meet >= 0
+            if not kept:
+                job.expected = J.decode_job(job.raw, job.cand_raw, packet.bank(), config, stop=J.Stop(1, aborted=0),
+                                            full=full)
+                deadlines += 1
+                stop = None if found is None else found[1] - tick
+                cocotb.log.info(f"{label}: the ABORTED attempt ended at most {stop} cycles after the tick")
+                env.expect(stop is not None and stop <= 16, f"{label}: the ABORTED attempt ended {stop} cycles after "
+                                                            f"the tick")
+        status = J.unpack_result(got)["records"][0]["status"]
+        env.expect((status == J.ATT["ABORTED"]) != kept, f"{label}: attempt status {status}")
+        cause = 0 if kept else REGS["IRQ_DEADLINE"]
+        await env.expect_reg("IRQ_STATUS", REGS["IRQ_DONE_HIGH"] | cause, label)
+        await env.expect_reg("ERR_COUNT_DEADLINE", deadlines, label)
+        await env.expect_reg("ATTEMPT_CYCLES_LAST", cycles, label)
+        await env.expect_reg("ATTEMPT_CYCLES_MAX", cycles, label)
+    env.expect({-1, 0, 1} <= seen, f"ticks met the decode end only at {seen}")
+    await env.expect_reg("SLOT_TICK_COUNT", env.tick_count, "end")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
+@cocotb.test()
+async def abort_stop_in_decode(dut):
+    """CTRL.ABORT at points spread over the decode of the longest attempt (N = 512, L = 8, eight RNTIs), up to the
+    cycle before it ends. The attempt is ABORTED and its decode stops within 16 cycles of the cycle in which the
+    abort takes effect, taken from when ATTEMPT_CYCLES_MAX takes its cycles. Each point runs twice with the reads a
+    cycle apart, which fixes that cycle exactly."""
+    env = await start_meet(dut, seed=417)
+    rng = np.random.default_rng(417)
+    config = J.Config()
+    cands = [Candidate(0, 3, 140, 1)]
+    packet = slot_packet(rng, 7, cands, cces=8)
+    await env.send(packet)
+    await env.write("IRQ_ENABLE", REGS["IRQ_ABORT_DONE"])
+    await env.enable()
+    end = None  # windows from the PRODUCER handshakes to the decode end
+    cycles = None
+    stops = {}  # decode cycles at the abort: windows from the abort to the stop
+    points = [None, None]
+    trial = 0
+    while trial < len(points):
+        point = points[trial]
+        label = f"abort {point} cycles into the decode" if point is not None else f"calibration run {trial}"
+        job = await env.post_decode(PdcchJob(0x5800 + trial, RNTIS, cands, 8, 7, SCRAMBLE), packet.bank(), config,
+                                    label, publish=False)
+        await env.write("ATTEMPT_CYCLES_MAX", 0)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        at = window() + 4
+        producer = env.axil.write_access(REGS["HIGH_PRODUCER"], env.producer[0], at=at)
+        if point is None:
+            reads = poll_register(env, "ATTEMPT_CYCLES_MAX", at + trial, at + 2_000)
+        else:
+            target = at + end[0] - cycles + point
+            reads = poll_register(env, "ATTEMPT_CYCLES_MAX", target - 4 + trial % 2, target + 40)
+            abort = env.axil.write_access(REGS["CTRL"], 3, at=target - 1)
+        await env.axil.finish(producer)
+        job.posted = env.cycle
+        polls = await polled(env, reads)
+        found = change_windows(polls, 0)
+        if point is None:
+            await env.wait_consumer(0, env.producer[0], poll=16)
+            cycles = record_cycles(env, job)[0]
+            found = None if found is None else (found[0] - producer.accepted, found[1] - producer.accepted)
+            end = narrow(end, found, label)
+            if trial == 1:
+                env.expect(end[0] == end[1], f"{label}: two runs left the decode end at {end} cycles")
+                cocotb.log.info(f"the decode ends {end[0]} cycles after PRODUCER, in {cycles} cycles")
+                for spot in [3, 4, 40, 150, 333, cycles // 2, cycles - 40, cycles - 2, cycles - 1]:
+                    points += [spot, spot]
+            await env.expect_reg("IRQ_STATUS", REGS["IRQ_DONE_HIGH"], label)
+        else:
+            await abort_complete(env, label)
+            met = abort.accepted + 1
+            decoded = met - (producer.accepted + end[0] - cycles)
+            label = f"abort {decoded} cycles into the decode"
+            job.expected = J.decode_job(job.raw, job.cand_raw, packet.bank(), config,
+                                        stop=J.Stop(0 if decoded < 0 else 1, aborted=0, job_status=J.JOB_ABORTED))
+            found = None if found is None else (found[0] - met, found[1] - met)
+            stops[decoded] = narrow(stops.get(decoded), found, label)
+            if trial % 2:
+                cocotb.log.info(f"{label}: the attempt stopped {stops[decoded]} cycles after the abort took effect")
+                env.expect(stops[decoded][1] <= 16, f"{label}: the attempt stopped {stops[decoded]} cycles after "
+                                                    f"the abort took effect")
+            status = J.unpack_result(env.read_result(job.result_addr))["records"][0]["status"]
+            env.expect(status == J.ATT["ABORTED"], f"{label}: attempt status {status}")
+            await env.expect_reg("IRQ_STATUS", REGS["IRQ_ABORT_DONE"] | REGS["IRQ_DONE_HIGH"], label)
+            await env.enable()
+        last = record_cycles(env, job)[0]
+        await env.expect_reg("ATTEMPT_CYCLES_LAST", last, label)
+        await env.expect_reg("ATTEMPT_CYCLES_MAX", last, label)
+        trial += 1
+    await env.expect_reg("ERR_COUNT_DEADLINE", 0, "end")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
 # COUNTERS
 
 
@@ -929,6 +1353,87 @@ async def drop_counters_same_cycle(dut):
     want = {(name, s) for name in ("ERR_COUNT_OVERFLOW", "DROPPED_BEATS") for s in (-1, 0)} | \
         {("ERR_COUNT_OVERFLOW", 1), ("DROPPED_BEATS", 1)}
     env.expect(want <= seen, f"clears met the events only at {sorted(seen)}")
+    env.finish()
+
+
+SATURATED = 0xFFFF
+
+
+@cocotb.test()
+async def counter_saturation(dut):
+    """ERR_COUNT_FETCH driven by descriptor reads that fail on every beat, 65,533 of them, then one at a time past
+    65,535. The counter stays at 65,535 and every further error still sets IRQ_STATUS.FETCH_ERROR and o_irq. A
+    write then clears it and the next error counts 1."""
+    env = TopEnv(dut, seed=413, memory="error", watchdog_cycles=1_500_000)
+    await env.start()
+    mem = env.ram
+    await env.setup_rings(high_size=REGS["RING_SIZE_MAX"], low_size=1)
+    size = 1 << REGS["RING_SIZE_MAX"]
+    mem.add_error("read", env.ring_base[0], J.DESC_BYTES * size, DECERR)
+    await env.enable()
+
+    # THE BULK, ONE PRODUCER WRITE PER LAP OF THE RING
+    fetched = 0
+    bulk = SATURATED - 2
+    while fetched < bulk:
+        fetched = min(bulk, fetched + size - 1)
+        await env.write("HIGH_PRODUCER", fetched % size)
+        await env.wait_consumer(0, fetched % size, timeout=100_000, poll=2_000)
+    mismatches = env.mismatches
+
+    async def expect_state(count, label):
+        got = await env.read("ERR_COUNT_FETCH")
+        if got != count:
+            mismatches.append(f"{label}: ERR_COUNT_FETCH reads {got}, expected {count}")
+        info = await env.read("FETCH_ERR_INFO")
+        index = (fetched - 1) % size
+        if info != index:
+            mismatches.append(f"{label}: FETCH_ERR_INFO reads 0x{info:x}, expected index 0x{index:x} of the high ring")
+        address = await env.read("FETCH_ERR_ADDR_LO") | await env.read("FETCH_ERR_ADDR_HI") << 32
+        want = env.ring_base[0] + J.DESC_BYTES * index
+        if address != want:
+            mismatches.append(f"{label}: FETCH_ERR_ADDR reads 0x{address:x}, expected 0x{want:x}")
+        irq = await env.read("IRQ_STATUS")
+        if irq != REGS["IRQ_FETCH_ERROR"]:
+            mismatches.append(f"{label}: IRQ_STATUS 0x{irq:x}, expected FETCH_ERROR alone")
+        if not int(dut.o_irq.value):
+            mismatches.append(f"{label}: o_irq low with FETCH_ERROR pending and enabled")
+        await env.write("IRQ_STATUS", REGS["IRQ_FETCH_ERROR"])
+        await ClockCycles(dut.clk, 2)
+        if int(dut.o_irq.value):
+            mismatches.append(f"{label}: o_irq high after FETCH_ERROR was cleared")
+
+    await env.write("IRQ_ENABLE", REGS["IRQ_FETCH_ERROR"])
+    await expect_state(bulk, f"after {bulk} errors")
+
+    # ONE AT A TIME ACROSS THE SATURATION VALUE
+    for count in (SATURATED - 1, SATURATED, SATURATED, SATURATED):
+        fetched += 1
+        await env.write("HIGH_PRODUCER", fetched % size)
+        await env.wait_consumer(0, fetched % size, poll=16)
+        await expect_state(count, f"error {fetched}")
+
+    # ANY WRITE CLEARS, THEN COUNTING STARTS AGAIN
+    await env.write("ERR_COUNT_FETCH", SATURATED)
+    got = await env.read("ERR_COUNT_FETCH")
+    if got != 0:
+        mismatches.append(f"ERR_COUNT_FETCH reads {got} after a write of 0x{SATURATED:x}, expected 0")
+    fetched += 1
+    await env.write("HIGH_PRODUCER", fetched % size)
+    await env.wait_consumer(0, fetched % size, poll=16)
+    await expect_state(1, "first error after the clear")
+
+    for name in ("AXI", "RESULT", "OVERFLOW", "WATCHDOG", "MALFORMED", "STALE_SLOT", "DEADLINE", "UNSUPPORTED"):
+        got = await env.read(f"ERR_COUNT_{name}")
+        if got:
+            mismatches.append(f"ERR_COUNT_{name} reads {got}, expected 0")
+    failed = [b for b in mem.bursts if b.channel == "read" and b.failed]
+    if len(failed) != fetched or len(mem.bursts) != fetched:
+        mismatches.append(f"{len(mem.bursts)} bursts, {len(failed)} of them failing reads, for {fetched} descriptors")
+    if env.write_log:
+        mismatches.append(f"{len(env.write_log)} memory writes, the first {env.write_log[0]}")
+    await env.wait_idle(poll=16)
+    cocotb.log.info(f"{fetched} descriptor read errors in {env.cycle} cycles")
     env.finish()
 
 
@@ -997,10 +1502,24 @@ async def producer_writes_during_fetch(dut):
 
 TESTS = ["packet_meets_bank_in_use", "match_beside_later_slot", "packets_with_one_slot", "tick_at_tlast",
          "deadline_write_at_tlast", "wait_ticks_write_at_wait", "expiry_meets_match", "abort_meets_decode",
-         "abort_meets_read", "ctrl_write_at_abort_done", "drop_counters_same_cycle", "producer_writes_during_fetch"]
+         "abort_meets_read", "ctrl_write_at_abort_done", "drop_counters_same_cycle", "producer_writes_during_fetch",
+         "abort_meets_failing_fetch", "max_clear_at_attempt_end", "tick_at_decode_end", "abort_stop_in_decode"]
 
 
 @pytest.mark.top
 @pytest.mark.parametrize("name", TESTS)
 def test_top_meet(name):
+    run_top("test_top_meet", name)
+
+
+# counter_saturation takes 738,700 cycles, about ten minutes in the simulator, which CI cannot afford.
+LONG_TESTS = ["counter_saturation"]
+LONG = os.environ.get("KAL_MEET_LONG", "0") not in ("", "0")
+
+
+@pytest.mark.top
+@pytest.mark.skipif(not LONG, reason="65,538 descriptor read errors take 738,700 cycles, so this test runs only "
+                                     "by hand with KAL_MEET_LONG=1")
+@pytest.mark.parametrize("name", LONG_TESTS)
+def test_top_meet_long(name):
     run_top("test_top_meet", name)
