@@ -1534,10 +1534,12 @@ written. Bursts in flight always complete. By the phase of each job:
 - Status already final (last attempt ended, or UCI packet buffered), including
   a result write in flight: the job keeps its status.
 
-A UCI packet already on ``m_axis_uci`` runs to ``tlast``. Descriptors not yet
-fetched stay in their rings, and CONSUMER points at the first of them. Fetching
-resumes when software sets ENABLE again. An abort with no job held completes at
-once.
+A UCI packet already on ``m_axis_uci`` runs to ``tlast``. A descriptor counts
+as fetched once its read address has been sent, and a read address can still be
+sent in the cycle after the abort takes effect. Such a descriptor is handled as
+one whose read was in flight. Descriptors not yet fetched stay in their rings,
+and CONSUMER points at the first of them. Fetching resumes when software sets
+ENABLE again. An abort with no job held completes at once.
 
 Watchdog
 ~~~~~~~~
@@ -1577,6 +1579,8 @@ follows.
      - As listed in section Abort
    * - Slot tick in the cycle an attempt's decode ends
      - The attempt keeps its outcome
+   * - CTRL.ABORT taking effect in the cycle an attempt's decode ends
+     - The order is free. Either the abort comes first and the attempt is ABORTED, or the attempt keeps its outcome and the abort then meets the job's next phase, both as listed in section Abort
    * - Slot tick in the cycle of a ``tlast`` handshake
      - The tick does not count toward that bank's deadline. For a job waiting on that slot the tick counts first, so a WAIT_TICKS-th tick ends the job STALE_SLOT
    * - Slot tick that expires a bank in the cycle a job would match it, WAIT_TICKS-th tick or later slot in the cycle of a match
