@@ -33,7 +33,7 @@ bit. Leaf metrics are summed in balanced carry-save trees (section II.B of the s
 
 Figures in this note are from synthesis with yosys and abc against the IHP SG13G2 slow-corner library
 (sg13g2_stdcell_slow_1p08V_125C) and OpenSTA at 10.4 ns, before placement and without wire load, unless a section says
-otherwise. Each figure names the command that measured it. The full-size figures of kal_rrec, kal_cons and kal_enc were
+otherwise. Each figure names the command that measured it. The full-size figures of kal_rrec and kal_enc were
 measured with the former unit constraints, whose 1.0 ns port delays make port paths about 1 ns better than the 2.0 ns
 of ``syn/constraint.sdc`` that ``make synth-unit`` now reads.
 
@@ -587,6 +587,8 @@ taken in the cycle of its own build pulse. Assertions check that the two ports n
   (shortening), and under puncturing the entry itself is compared with the low range of clause 5.4.1.1.
 - A prefix count over the eight entries gives each counted entry its rank. Ranks below K + n_PC are chosen. Ranks
   of K + n_PC^wm and above are the least reliable PC bits of clause 5.3.1.2. The rest are information bits.
+  We hold the number of ranks still left below each of the three bounds (K + n_PC, K + n_PC^wm and K) and count it
+  down, so a lane compares its prefix count with a register and not with a running sum of N_W bits.
 - With n_PC^wm = 1, the walk keeps the lowest row weight (popcount of the index) among ranks below K, the most
   reliable on a tie. A final cycle turns that position into a PC bit.
 - The walk stops once K + n_PC entries are chosen, and after 128 steps at the latest.
@@ -595,22 +597,24 @@ taken in the cycle of its own build pulse. Assertions check that the two ports n
 - The leaf classes are taken from the final frozen mask, and a PC bit counts as frozen.
 
 A build takes at most 133 cycles (N = 1,024), against the 160-cycle budget. The minimum-row-weight search runs one
-stage behind the ranks to keep the rank compare and the weight comparison out of one cycle.
+stage behind the ranks to keep the rank compare and the weight comparison out of one cycle, and the row weights are
+counted in the rank stage. The position of each chosen entry is decoded from the registered index alone, and the
+choice of its lane gates the decoded bit last.
 
-Unit synthesis at the slow corner (1.08 V, 125 C) gives kal_dec 3,300 cells with 2.9 ns of setup slack at 96 MHz,
-and kal_cons 88,700 cells with 2.3 ns of slack. Most of kal_cons is the 2 x 3,616-bit table buffer with its
-read-modify-write logic.
+Unit synthesis at the slow corner (1.08 V, 125 C) gives kal_dec 3,300 cells with 2.9 ns of setup slack at 96 MHz.
+kal_cons maps to 87,950 cells with +4.18 ns of setup slack (``make synth-unit TOP=kal_cons``), on the CRC-chain
+order written into the table words. Most of kal_cons is the 2 x 3,616-bit table buffer with its read-modify-write
+logic.
 
 The parameter LOG_N_MAX (5 to 10, default 10) sets the largest code length that kal_cons builds, and kal_top uses
 the default. A reduced build keeps the frozen and PC masks of 2^LOG_N_MAX positions, the leaf classes of the first
 2^LOG_N_MAX / 4 leaves (at most 128) and min(164, 2^LOG_N_MAX) CRC-chain entries, and walks only the reliability
 sequence below 2^LOG_N_MAX, in 2^LOG_N_MAX / 8 steps. The entries above read as the constants that a full-size build
 leaves there (frozen, no PC bit, frozen leaf, identity CRC order), so ``o_tables`` keeps the width of cons_tables_t
-and a reduced build gives the same tables for every code it can hold. At LOG_N_MAX = 7 kal_cons has 36,034 cells
-with +2.98 ns of setup slack (``make synth-unit TOP=kal_cons PARAMS="LOG_N_MAX=7"``), and with its two request
-ports 35,323 cells with +3.11 ns. At the default it maps to
-89,725 cells with the same 7,651 flops, and an equivalence run against the build without the parameter did not
-finish, so the two are equal only as far as the unit and top-level tests show.
+and a reduced build gives the same tables for every code it can hold. At LOG_N_MAX = 7 kal_cons has 35,376 cells
+with +4.06 ns of setup slack (``make synth-unit TOP=kal_cons PARAMS="LOG_N_MAX=7"``). An equivalence run of the
+default build against the build without the parameter did not finish, so the two are equal only as far as the unit
+and top-level tests show.
 
 The ports are listed in section Unit interface of kal_cons of the interface specification.
 

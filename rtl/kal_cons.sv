@@ -29,6 +29,7 @@ module kal_cons
 );
 
   localparam int unsigned LANES_Q = 8;  // reliability entries per cycle
+  localparam int unsigned LANES_W = $clog2(LANES_Q + 1);
   localparam int unsigned N_LIVE = 1 << LOG_N_MAX;
   localparam int unsigned LEAVES_LIVE = N_LIVE / LEAF_BITS < LEAVES_MAX ? N_LIVE / LEAF_BITS : LEAVES_MAX;
   localparam int unsigned K_LIVE = N_LIVE < K_MAX_DL ? N_LIVE : K_MAX_DL;
@@ -92,6 +93,12 @@ module kal_cons
     return count;
   endfunction
 
+  function automatic logic [N_W-1:0] count_down(input logic [N_W-1:0] left, input logic [LANES_W-1:0] count);
+    logic [N_W:0] difference;
+    difference = {1'b0, left} - (N_W + 1)'(count);
+    return difference[N_W] ? '0 : difference[N_W-1:0];
+  endfunction
+
   // Identity CRC-chain order, used without interleaving
   function automatic logic [K_MAX_DL-1:0][K_W-1:0] crc_identity();
     logic [K_MAX_DL-1:0][K_W-1:0] order;
@@ -152,8 +159,6 @@ module kal_cons
   logic                   pc_wm_r;
   logic                   crc_il_r;
   logic     [    N_W-1:0] n_r;
-  logic     [    N_W-1:0] target_r;  // K + n_PC
-  logic     [    N_W-1:0] pc_first_r;  // first rank of a least-reliable PC bit
   logic     [    E_W-1:0] lo_bound_r;  // de-interleaved index below it is frozen
   logic     [    E_W-1:0] hi_bound_r;  // de-interleaved index at or above it is frozen
   logic     [    E_W-1:0] low_range_r;  // index below it is frozen
@@ -209,48 +214,55 @@ module kal_cons
   end
 
   // RELIABILITY WALK, STAGE B
-  logic                        lane_step_r;
-  logic [LANES_Q-1:0][Q_W-1:0] lane_q_r;
-  logic [LANES_Q-1:0]          lane_valid_r;
-  logic [    N_W-1:0]          count_r;
-  logic                        walk_full;
-  logic [LANES_Q-1:0][N_W-1:0] rank;
-  logic [LANES_Q-1:0]          lane_info;
-  logic [LANES_Q-1:0]          lane_pc;
-  logic [LANES_Q-1:0]          lane_candidate;
-  logic [    N_W-1:0]          count_nxt;
+  // The ranks left below each bound are counted down rather than the ranks counted up. A lane then compares its
+  // prefix count of at most seven with a register and not with an N_W-bit running sum.
+  logic                             lane_step_r;
+  logic [LANES_Q-1:0][     Q_W-1:0] lane_q_r;
+  logic [LANES_Q-1:0]               lane_valid_r;
+  logic [    N_W-1:0]               chosen_left_r;  // K + n_PC - ranks, floored at zero
+  logic [    N_W-1:0]               info_left_r;  // K + n_PC^wm - ranks, floored at zero
+  logic [    N_W-1:0]               weight_left_r;  // K - ranks, floored at zero
+  logic                             walk_full;
+  logic [LANES_Q-1:0][ LANES_W-1:0] prefix;
+  logic [LANES_W-1:0]               lane_count;
+  logic [LANES_Q-1:0]               lane_info;
+  logic [LANES_Q-1:0]               lane_pc;
+  logic [LANES_Q-1:0]               lane_candidate;
+  logic [LANES_Q-1:0][WEIGHT_W-1:0] lane_weight;
 
-  assign walk_full = (count_r >= target_r);
+  assign walk_full = (chosen_left_r == '0);
 
   always_comb begin
-    logic [N_W-1:0] running;
-    running = count_r;
+    logic [LANES_W-1:0] running;
+    running = '0;
     for (int m = 0; m < LANES_Q; m++) begin
-      rank[m] = running;
-      running = running + N_W'(lane_valid_r[m]);
+      prefix[m] = running;
+      running   = running + LANES_W'(lane_valid_r[m]);
     end
-    count_nxt = running;
+    lane_count = running;
   end
 
   always_comb begin
     for (int m = 0; m < LANES_Q; m++) begin
       logic chosen;
-      chosen = lane_step_r && lane_valid_r[m] && (rank[m] < target_r);
-      lane_pc[m] = chosen && (rank[m] >= pc_first_r);
+      chosen = lane_step_r && lane_valid_r[m] && (N_W'(prefix[m]) < chosen_left_r);
+      lane_pc[m] = chosen && (N_W'(prefix[m]) >= info_left_r);
       lane_info[m] = chosen && !lane_pc[m];
-      lane_candidate[m] = chosen && pc_wm_r && (rank[m] < k_r);
+      lane_candidate[m] = chosen && pc_wm_r && (N_W'(prefix[m]) < weight_left_r);
+      lane_weight[m] = ones(lane_q_r[m]);
     end
   end
 
   // Minimum row weight among the most reliable K, the first found on a tie, one stage after the ranks
-  logic [ LANES_Q-1:0]          candidate_r;
-  logic [ LANES_Q-1:0][Q_W-1:0] candidate_q_r;
-  logic [WEIGHT_W-1:0]          best_weight_r;
-  logic [     Q_W-1:0]          best_q_r;
-  logic                         best_found_r;
-  logic                         lane_best_found;
-  logic [WEIGHT_W-1:0]          lane_best_weight;
-  logic [     Q_W-1:0]          lane_best_q;
+  logic [ LANES_Q-1:0]               candidate_r;
+  logic [ LANES_Q-1:0][     Q_W-1:0] candidate_q_r;
+  logic [ LANES_Q-1:0][WEIGHT_W-1:0] candidate_weight_r;
+  logic [WEIGHT_W-1:0]               best_weight_r;
+  logic [     Q_W-1:0]               best_q_r;
+  logic                              best_found_r;
+  logic                              lane_best_found;
+  logic [WEIGHT_W-1:0]               lane_best_weight;
+  logic [     Q_W-1:0]               lane_best_q;
 
   always_comb begin
     logic [LANES_Q-1:0]               found;
@@ -258,7 +270,7 @@ module kal_cons
     logic [LANES_Q-1:0][     Q_W-1:0] index;
     for (int m = 0; m < LANES_Q; m++) begin
       found[m]  = candidate_r[m];
-      weight[m] = ones(candidate_q_r[m]);
+      weight[m] = candidate_weight_r[m];
       index[m]  = candidate_q_r[m];
     end
     for (int span = 1; span < LANES_Q; span = span * 2) begin
@@ -331,12 +343,15 @@ module kal_cons
   logic [LEAVES_LIVE-1:0][    1:0] fixed_class;
   logic [     K_LIVE-1:0][K_W-1:0] walk_crc_idx;
 
+  // The position is decoded from its flops alone and the late lane choice enters at the last gate.
   always_comb begin
     info_clear = '0;
     pc_set = '0;
     for (int m = 0; m < LANES_Q; m++) begin
-      info_clear = info_clear | (N_LIVE'(lane_info[m]) << lane_q_r[m]);
-      pc_set = pc_set | (N_LIVE'(lane_pc[m]) << lane_q_r[m]);
+      logic [N_LIVE-1:0] position;
+      position = N_LIVE'(1) << lane_q_r[m];
+      info_clear = info_clear | (position & {N_LIVE{lane_info[m]}});
+      pc_set = pc_set | (position & {N_LIVE{lane_pc[m]}});
     end
   end
 
@@ -447,8 +462,6 @@ module kal_cons
       pc_wm_r <= 1'b0;
       crc_il_r <= 1'b0;
       n_r <= '0;
-      target_r <= '0;
-      pc_first_r <= '0;
       lo_bound_r <= '0;
       hi_bound_r <= '0;
       low_range_r <= '0;
@@ -459,10 +472,13 @@ module kal_cons
       lane_step_r <= 1'b0;
       lane_q_r <= '0;
       lane_valid_r <= '0;
-      count_r <= '0;
+      chosen_left_r <= '0;
+      info_left_r <= '0;
+      weight_left_r <= '0;
       best_weight_r <= '0;
       candidate_r <= '0;
       candidate_q_r <= '0;
+      candidate_weight_r <= '0;
       best_q_r <= '0;
       best_found_r <= 1'b0;
       crc_step_r <= '0;
@@ -480,8 +496,6 @@ module kal_cons
       pc_wm_r <= accept ? build_n_pc_wm && (build_n_pc != '0) : pc_wm_r;
       crc_il_r <= accept ? build_crc_il : crc_il_r;
       n_r <= setup ? N_W'(n_wide) : n_r;
-      target_r <= setup ? k_r + N_W'(n_pc_r) : target_r;
-      pc_first_r <= setup ? k_r + N_W'(pc_wm_r) : pc_first_r;
       block_shift_r <= setup ? 3'(log2_n_r - LOG_N_W'(LOG_N_MIN)) : block_shift_r;
       lo_bound_r <= !setup ? lo_bound_r : (rm_mode == RM_PUNCTURE) ? E_W'(n_wide - e_wide) : '0;
       hi_bound_r <= !setup ? hi_bound_r : (rm_mode == RM_SHORTEN) ? e_r : E_W'(n_wide);
@@ -496,9 +510,12 @@ module kal_cons
       lane_step_r <= walk_issue && !walk_full;
       lane_q_r <= lane_q;
       lane_valid_r <= lane_valid;
-      count_r <= setup ? '0 : lane_step_r ? count_nxt : count_r;
+      chosen_left_r <= setup ? k_r + N_W'(n_pc_r) : lane_step_r ? count_down(chosen_left_r, lane_count) : chosen_left_r;
+      info_left_r <= setup ? k_r + N_W'(pc_wm_r) : lane_step_r ? count_down(info_left_r, lane_count) : info_left_r;
+      weight_left_r <= setup ? k_r : lane_step_r ? count_down(weight_left_r, lane_count) : weight_left_r;
       candidate_r <= lane_candidate;
       candidate_q_r <= lane_q_r;
+      candidate_weight_r <= lane_weight;
       best_found_r <= !setup && (best_found_r || better);
       best_weight_r <= better ? lane_best_weight : best_weight_r;
       best_q_r <= better ? lane_best_q : best_q_r;
@@ -532,7 +549,7 @@ module kal_cons
       build |-> 32'(build_k) + 32'(build_n_pc) <= 32'(1) << build_log2_n);
   assert property (@(posedge clk) disable iff (!rst_n) build && build_crc_il |-> build_k <= N_W'(K_MAX_DL));
   assert property (@(posedge clk) disable iff (!rst_n) build |-> build_n_pc == 2'd0 || build_n_pc == 2'd3);
-  assert property (@(posedge clk) disable iff (!rst_n) state_r == ST_FINISH |-> count_r >= target_r);
+  assert property (@(posedge clk) disable iff (!rst_n) state_r == ST_FINISH |-> chosen_left_r == '0);
 `endif
 
 endmodule

@@ -127,7 +127,7 @@ Five units timed again at full size with the present `syn/constraint.sdc` (`make
 | Unit | Cells | Worst setup slack | Worst hold slack |
 |---|---|---|---|
 | kal_rrec | 61,059 | +5.29 ns | +0.08 ns |
-| kal_cons | 89,267 | +2.49 ns | +0.12 ns |
+| kal_cons | 87,950 | +4.18 ns | +0.09 ns |
 | kal_tree | 280,950 | +2.16 ns | +0.07 ns |
 | kal_list | 79,487 | +2.30 ns | +0.05 ns |
 | kal_srch | 84,250 | +1.68 ns | +0.01 ns |
@@ -181,7 +181,7 @@ circuit with fewer paths, entries or code positions:
 | kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
-| kal_cons | LOG_N_MAX=7 | 35,323 | 88,665 |
+| kal_cons | LOG_N_MAX=7 | 35,376 | 87,950 |
 | kal_enc | LOG_N_MAX=9 | 28,206 | 44,416 |
 
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
@@ -196,7 +196,7 @@ were referenced to a flop clock pin, which changes no setup figure before clock-
 | kal_list | L=4, LOG_N_MAX=8 | 33,471 | 2,955 | +2.69 ns | `i_frozen_metric` to `o_trace`, 25 levels |
 | kal_srch | ATTEMPTS=12 | 29,107 | 4,848 | +1.63 ns | hit weight multiply, `new_e_r` to `best_weight_r`, 37 levels |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 5,701 | +5.39 ns | channel buffer block to block, 17 levels |
-| kal_cons | LOG_N_MAX=7 | 35,323 | 3,052 | +3.11 ns | `lane_valid_r` to the table words, 22 levels |
+| kal_cons | LOG_N_MAX=7 | 35,376 | 3,076 | +4.06 ns | `crc_count_r` to the CRC-chain order in the table words, 20 levels |
 
 Before the metric threshold of kal_srch was registered, its job-port path into the gate multiply had +0.83 ns.
 
@@ -258,8 +258,9 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
   hold by 0.74 ns into the SRAM macro inputs.
-- At its default size kal_cons now maps to 89,725 cells instead of 88,665 with the same 7,651 flops. An equivalence
-  run against the build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
+- At its default size kal_cons maps to 87,950 cells with 7,683 flops (`make synth-unit TOP=kal_cons`). An
+  equivalence run against the build without LOG_N_MAX did not finish, so the two are equal only as far as the tests
+  show.
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because
   kal_jobq accepts 48. Only an assertion checks it. Such builds are used for layout only.
 - SHADOW_MARGIN trades accuracy against near-RNTI rejection. Near-RNTI DCIs whose RNTI differs from a listed one in a
