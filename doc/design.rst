@@ -168,6 +168,10 @@ taken, which depends on registered state alone, so no input reaches
   keep one running sum for the CCE being received and write it into a
   256-entry flop array (two banks of 128 sums of 14 bits) when the CCE ends.
   The sum path is a four-input adder per half beat.
+- The sum array is 16 groups of 16 words. A read registers the addressed
+  word of every group, and the group is selected from these registers in the
+  next cycle, because a single 256-word multiplexer with its wires across
+  the whole array does not fit one cycle after placement.
 - The count of complete CCEs is kept at the port, so the bank is READY with
   its count in the cycle after its ``tlast`` handshake. The last beat and the
   last sum are written one cycle later, which is safe because a lock takes
@@ -202,11 +206,11 @@ Read-out
 
 A read-out runs in three phases, one candidate at a time.
 
-1. Scan. One CCE sum per cycle is read from the flop array and registered,
-   then compared with ERASE_THR and accumulated. ERASE_THR and NORM_TARGET
-   are sampled at the start. The verdict (ALL_ZERO, ERASED or go) is given
-   AL + 2 cycles after the start. This is at most 18 cycles, well inside the
-   decode of the previous attempt.
+1. Scan. One CCE sum per cycle is read from the flop array in two cycles
+   and registered, then compared with ERASE_THR and accumulated. ERASE_THR
+   and NORM_TARGET are sampled at the start. The verdict (ALL_ZERO, ERASED or
+   go) is given AL + 3 cycles after the start. This is at most 19 cycles,
+   well inside the decode of the previous attempt.
 2. Scale. A leading-one detector and a shifter give e and f, the RECIP
    table gives the reciprocal, and T x RECIP is formed as two partial
    products on the upper and lower halves of RECIP, so no stage holds a full
@@ -214,13 +218,13 @@ A read-out runs in three phases, one candidate at a time.
 3. Stream. Bank words are read one per cycle from word
    floor(27 x FIRST_CCE / 2) on. An
    odd first CCE starts at lane 4, so the words are realigned by half a word
-   and one extra word is read. Each lane is multiplied by M (7 x 18 bits) in
-   one stage, then shifted by sh - 1, rounded and clamped to 31 in the next.
-   Lanes of erased CCEs and lanes past E are forced to +0 before the
-   multiplier. The erased CCE of a lane follows from a position counter that
-   steps by eight and wraps at 108, so no division is needed.
+   and one extra word is read. Lanes of erased CCEs and lanes past E are
+   forced to +0 and the beat is registered. Each lane is then multiplied by M
+   (7 x 18 bits) in one stage, and shifted by sh - 1, rounded and clamped to
+   31 in the next. The erased CCE of a lane follows from a position counter
+   that steps by eight and wraps at 108, so no division is needed.
 
-The first beat leaves 10 cycles after the verdict (11 for an odd first CCE),
+The first beat leaves 11 cycles after the verdict (12 for an odd first CCE),
 and the ceil(E / 8) beats follow back to back with no backpressure. An abort
 returns the unit to idle in the next cycle. SRAM reads still in flight return
 during the next candidate's scan and are ignored there.
@@ -1244,7 +1248,7 @@ parameters, and the fourth picks the rate matching class. A malformed entry is r
 walk moves on.
 
 The prepare starts the read-out of kal_llr_in and the construction in kal_cons in the same cycle. kal_rrec is started
-on an OK verdict, which is always at least ten cycles before the first LLR beat, so it never has to be aborted for an
+on an OK verdict, which is always at least eleven cycles before the first LLR beat, so it never has to be aborted for an
 ALL_ZERO or ERASED candidate. A prepared attempt waits until the core is idle. Its start swaps the kal_cons and kal_rrec
 buffers, and the next entry is read in the following cycle, so the prepare of attempt i+1 runs while attempt i
 decodes. The core is never started in the cycle in which it presents an outcome, which costs one cycle per attempt.

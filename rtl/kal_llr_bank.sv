@@ -42,6 +42,10 @@ module kal_llr_bank
   localparam int unsigned HALF_SUM_W = MAG_W + 2;
   localparam int unsigned SUM_ENTRIES = BANKS * CCES_PER_BANK;
   localparam int unsigned SUM_ADDR_W = CCE_W + 1;
+  localparam int unsigned SUM_GROUPS = 16;
+  localparam int unsigned GROUP_WORDS = SUM_ENTRIES / SUM_GROUPS;
+  localparam int unsigned WORD_SEL_W = $clog2(GROUP_WORDS);
+  localparam int unsigned GROUP_SEL_W = SUM_ADDR_W - WORD_SEL_W;
 
   // BANK STATE
   bank_state_e [        BANKS-1:0]                 state_r;
@@ -96,7 +100,11 @@ module kal_llr_bank
   logic        [   SUM_ADDR_W-1:0]                 sum_addr_r;
   logic        [  SUM_ENTRIES-1:0]                 sum_wr_en;
   logic        [  SUM_ENTRIES-1:0][ CCE_SUM_W-1:0] sum_wr_data;
-  logic        [  SUM_ENTRIES-1:0][ CCE_SUM_W-1:0] unused_sum_words;
+  logic        [  SUM_ENTRIES-1:0][ CCE_SUM_W-1:0] sum_words;
+  logic        [   SUM_ADDR_W-1:0]                 sum_read_addr;
+  logic        [   SUM_GROUPS-1:0][ CCE_SUM_W-1:0] group_sum;
+  logic        [   SUM_GROUPS-1:0][ CCE_SUM_W-1:0] group_sum_r;
+  logic        [  GROUP_SEL_W-1:0]                 group_sel_r;
 
   logic                                            accept;
   logic                                            accept_first;
@@ -279,19 +287,34 @@ module kal_llr_bank
     end
   end
 
-  kal_regarray #(
-      .WIDTH     (CCE_SUM_W),
-      .DEPTH     (SUM_ENTRIES),
-      .READ_PORTS(1)
-  ) u_sums (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_wr_en  (sum_wr_en),
-      .i_wr_data(sum_wr_data),
-      .i_rd_addr({i_sum_bank, i_sum_cce}),
-      .o_rd_data(o_sum),
-      .o_words  (unused_sum_words)
-  );
+  // SUM READ
+  // The array is read in two stages, because a single 256-word multiplexer with its wires across the whole array
+  // does not fit one cycle after placement. Each group of 16 words is read into its own register and the group is
+  // selected in the next cycle, so o_sum is the word addressed one cycle earlier.
+  assign sum_read_addr = {i_sum_bank, i_sum_cce};
+
+  for (genvar g = 0; g < SUM_GROUPS; g++) begin : g_sums
+    kal_regarray #(
+        .WIDTH     (CCE_SUM_W),
+        .DEPTH     (GROUP_WORDS),
+        .READ_PORTS(1)
+    ) u_sums (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .i_wr_en  (sum_wr_en[g*GROUP_WORDS+:GROUP_WORDS]),
+        .i_wr_data(sum_wr_data[g*GROUP_WORDS+:GROUP_WORDS]),
+        .i_rd_addr(sum_read_addr[WORD_SEL_W-1:0]),
+        .o_rd_data(group_sum[g]),
+        .o_words  (sum_words[g*GROUP_WORDS+:GROUP_WORDS])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    group_sum_r <= group_sum;
+    group_sel_r <= sum_read_addr[SUM_ADDR_W-1:WORD_SEL_W];
+  end
+
+  assign o_sum = group_sum_r[group_sel_r];
 
   // BANK STATES
   // A packet start wins over a lock request in the same cycle, and so does an expiry. The stale answer also leaves
@@ -404,6 +427,17 @@ module kal_llr_bank
   assert property (@(posedge clk) disable iff (!rst_n) beat_count_r <= BANK_ADDR_W'(BANK_BEATS));
   assert property (@(posedge clk) disable iff (!rst_n) cce_count_r <= (CCE_W + 1)'(CCES_PER_BANK));
   assert property (@(posedge clk) disable iff (!rst_n) beat_write_r |-> 32'(beat_addr_r) < BANK_BEATS);
+
+  logic [CCE_SUM_W-1:0] addressed_sum;
+
+  assign addressed_sum = sum_words[sum_read_addr];
+
+  initial begin
+    assert (SUM_ENTRIES % SUM_GROUPS == 0 && (1 << WORD_SEL_W) == GROUP_WORDS)
+    else $fatal(1, "kal_llr_bank: sum groups must split the array evenly");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> o_sum == $past(addressed_sum));
 `endif
 
 endmodule

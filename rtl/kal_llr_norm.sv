@@ -65,6 +65,9 @@ module kal_llr_norm
 
   // SCAN
   logic        [                 NCCE_W-1:0]                scan_index_r;
+  logic                                                     lookup_valid_r;  // sum read in the bank
+  logic                                                     lookup_last_r;
+  logic        [         $clog2(AL_MAX)-1:0]                lookup_index_r;
   logic                                                     sum_valid_r;
   logic                                                     sum_last_r;
   logic        [         $clog2(AL_MAX)-1:0]                sum_index_r;
@@ -111,6 +114,9 @@ module kal_llr_norm
   logic                                                     beat_valid;
   llr_t        [          LLRS_PER_BEAT-1:0]                beat;
   logic        [          LLRS_PER_BEAT-1:0]                beat_keep;
+  logic                                                     beat_valid_r;
+  logic                                                     beat_last_r;
+  llr_t        [          LLRS_PER_BEAT-1:0]                beat_r;  // erased and excess lanes at +0
   logic                                                     product_valid_r;
   logic                                                     product_last_r;
   logic        [          LLRS_PER_BEAT-1:0][PRODUCT_W-1:0] product_r;
@@ -161,8 +167,9 @@ module kal_llr_norm
   assign o_idle = state_r == IDLE;
 
   // SUM SCAN
-  // One CCE sum per cycle is read from the flop array, then accumulated a cycle later. The read address is a
-  // counter rather than cce_r plus the scan index, to keep the adder out of the flop array's read path.
+  // One CCE sum per cycle is read. The bank returns it a cycle after its address, and it is registered here and
+  // accumulated a cycle later. The read address is a counter rather than cce_r plus the scan index, to keep the
+  // adder out of the read path.
   logic [CCE_W-1:0] sum_cce_r;
 
   assign o_sum_bank = bank_r;
@@ -176,15 +183,21 @@ module kal_llr_norm
 
   always_ff @(posedge clk) begin
     if (!rst_n || state_r != SCAN) begin
-      scan_index_r <= '0;
-      sum_valid_r  <= 1'b0;
-      sum_last_r   <= 1'b0;
-      sum_index_r  <= '0;
+      scan_index_r   <= '0;
+      lookup_valid_r <= 1'b0;
+      lookup_last_r  <= 1'b0;
+      lookup_index_r <= '0;
+      sum_valid_r    <= 1'b0;
+      sum_last_r     <= 1'b0;
+      sum_index_r    <= '0;
     end else begin
       if (scan_index_r != ncce_r) scan_index_r <= scan_index_r + 1'b1;
-      sum_valid_r <= scan_index_r != ncce_r;
-      sum_last_r  <= scan_index_r == ncce_r - 1'b1;
-      sum_index_r <= scan_index_r[$clog2(AL_MAX)-1:0];
+      lookup_valid_r <= scan_index_r != ncce_r;
+      lookup_last_r  <= scan_index_r == ncce_r - 1'b1;
+      lookup_index_r <= scan_index_r[$clog2(AL_MAX)-1:0];
+      sum_valid_r    <= lookup_valid_r;
+      sum_last_r     <= lookup_last_r;
+      sum_index_r    <= lookup_index_r;
     end
   end
 
@@ -350,20 +363,28 @@ module kal_llr_norm
   end
 
   // NORMALIZE
+  // The masked beat is registered before the multipliers, to keep the lane select and the erase mask out of the
+  // multiply cycle.
   always_ff @(posedge clk) begin
     if (!rst_n || i_abort) begin
+      beat_valid_r    <= 1'b0;
+      beat_last_r     <= 1'b0;
       product_valid_r <= 1'b0;
       product_last_r  <= 1'b0;
     end else begin
-      product_valid_r <= beat_valid;
-      product_last_r  <= beats_left_r == (BEATS_W + 1)'(1);
+      beat_valid_r    <= beat_valid;
+      beat_last_r     <= beats_left_r == (BEATS_W + 1)'(1);
+      product_valid_r <= beat_valid_r;
+      product_last_r  <= beat_last_r;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LLRS_PER_BEAT; l++) begin
-      product_r[l]      <= PRODUCT_W'(beat_keep[l] ? beat[l].mag : '0) * PRODUCT_W'(scale_r);
-      product_sign_r[l] <= beat[l].sign;
+      beat_r[l].mag     <= beat_keep[l] ? beat[l].mag : '0;
+      beat_r[l].sign    <= beat[l].sign;
+      product_r[l]      <= PRODUCT_W'(beat_r[l].mag) * PRODUCT_W'(scale_r);
+      product_sign_r[l] <= beat_r[l].sign;
     end
   end
 
@@ -408,6 +429,9 @@ module kal_llr_norm
       && 32'(i_cce) + 32'(i_ncce) <= CCES_PER_BANK);
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_idle);
   assert property (@(posedge clk) disable iff (!rst_n) state_r == SCAN |-> o_sum_cce == cce_r + CCE_W'(scan_index_r));
+  assert property (@(posedge clk) disable iff (!rst_n) state_r == SCAN && sum_valid_r |-> $past(
+      o_sum_cce, 2
+  ) == cce_r + CCE_W'(sum_index_r));
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid_r && out_last_r |-> 32'(streamed_r) + LLRS_PER_BEAT == ((32'(e_r) + 7) / 8) * 8);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_r && out_last_r && (e_r % 8) != 0 |-> out_r[7] == '0);

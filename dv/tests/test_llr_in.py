@@ -20,7 +20,7 @@ EMPTY, FILLING, READY, EXPIRED = range(4)
 ERASE_THR_RESET = 1
 NORM_TARGET_RESET = 8
 TIMEOUT = 20000
-READ_LATENCY = 10  # verdict to the first beat of an even first CCE, then one beat per cycle
+READ_LATENCY = 11  # verdict to the first beat of an even first CCE, then one beat per cycle
 
 
 # REFERENCE
@@ -256,7 +256,7 @@ class Bench:
         for cycle in range(1, TIMEOUT):
             if dut.o_rd_verdict_valid.value == 1:
                 assert verdict is None, "two verdicts"
-                assert cycle == ncce + 2, f"verdict in cycle {cycle} after the start"
+                assert cycle == ncce + 3, f"verdict in cycle {cycle} after the start"
                 verdict_cycle = cycle
                 verdict = READ_ALL_ZERO if dut.o_rd_all_zero.value else READ_ERASED if dut.o_rd_erased.value else READ_OK
             if dut.o_llr_valid.value == 1:

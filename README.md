@@ -122,10 +122,11 @@ delays. The tables below and in the Layout section use the layout's 2.0 ns.
 | kal_core | 444,256 | +3.95 ns |
 | kal_top (`make synth`) | 762,570 | +0.76 ns |
 
-Five units timed again at full size with the present `syn/constraint.sdc` (`make synth-unit TOP=<unit>`):
+Six units timed again at full size with the present `syn/constraint.sdc` (`make synth-unit TOP=<unit>`):
 
 | Unit | Cells | Worst setup slack | Worst hold slack |
 |---|---|---|---|
+| kal_llr_in | 22,625 | +0.76 ns (SRAM read) | -0.60 ns (SRAM inputs) |
 | kal_rrec | 61,059 | +5.29 ns | +0.08 ns |
 | kal_cons | 89,267 | +2.49 ns | +0.12 ns |
 | kal_tree | 280,950 | +2.16 ns | +0.07 ns |
@@ -239,10 +240,12 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   85 minutes and ended with 46,611 violations. kal_llr_in's first run under the present constraints left -0.33 ns of
   setup slack at the slow corner after global routing (156 hold buffers at clock-tree synthesis), on the CCE-sum scan
   from `u_norm.o_sum_cce` through the read of the bank's sum flop array into `u_norm.sum_r`, 9.9 ns of logic and wire
-  behind balanced clocks. The flow's repair left it, so the run was stopped in detailed routing, and the read must
-  be pipelined in the RTL. The flops that drive the SRAM macro inputs miss slow-corner hold by
-  0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's
-  hold repair closed in the global routing of both units under the former constraints.
+  behind balanced clocks. The flow's repair left it, so the run was stopped in detailed routing. The read is now
+  split into two registered stages, with +8.17 and +8.46 ns of synthesis slack where the single stage had +7.08 ns
+  (`make synth-unit TOP=kal_llr_in`). Synthesis does not see the wires that failed, so the unit must be laid out
+  again before the fix counts. The flops that drive the SRAM macro inputs miss slow-corner hold by 0.60 to 0.74 ns
+  before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closed
+  in the global routing of both units under the former constraints.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
