@@ -1261,15 +1261,15 @@ decodes. The core is never started in the cycle in which it presents an outcome,
      - Decode
      - Core idle between attempts
    * - AL 8, E = 864, N = 512, L = 8, DCI with A = 64
-     - 141
+     - 143
      - 615
      - 1
    * - AL 16, E = 1,728, N = 512, L = 8, noise with A = 140
-     - 257
+     - 259
      - 721
      - 1
    * - AL 2, E = 216, N = 256, L = 4, DCI with A = 20 to 24
-     - 50
+     - 52
      - 323
      - 1
 

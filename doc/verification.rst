@@ -1146,7 +1146,8 @@ the bank changes of kal_llr_in and the control resets in kal_llr_norm,
 kal_enc_crc and kal_rrec. The kal_llr_in and kal_rrec netlists were made once
 more after the bank-lock fix in kal_llr_bank and the resets of the request
 parameters in kal_llr_norm and kal_rrec, and every row below that names
-kal_llr_in or kal_rrec comes from those netlists. The runs of kal_jobq,
+kal_rrec comes from those netlists. The kal_llr_in row comes from the netlist
+made after the two-stage CCE-sum read and the beat register in kal_llr_norm. The runs of kal_jobq,
 kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree
 shared the machine with two layout runs, and their wall times do not include
 synthesis. Peak memory is the largest resident set of one process, as GNU time
@@ -1166,9 +1167,9 @@ reports it, so two compile jobs together can take more.
      - 21 s
      - 0.3 GB
    * - kal_llr_in
-     - 21,572
+     - 22,625
      - pass
-     - 23 s
+     - 7 s
      - 0.3 GB
    * - kal_enc
      - 44,502
@@ -1213,6 +1214,9 @@ exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
 in the earlier runs. The build takes almost all of the time, and the
 simulation itself takes about 2 s. Every group except kal_regs after its
 strobe fix and kal_rrec was built with two compile jobs (``GLS_JOBS=2``).
+The kal_llr_in netlist made after the two-stage CCE-sum read passed alone
+(``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB, also after
+3,321 cycles. The group row below that names it ran on the earlier netlist.
 The first group, kal_list with kal_rrec, and kal_rrec alone were built with
 the generated functions split at 5,000 statements
 (``--output-split-cfuncs``), and the other groups were built before that
