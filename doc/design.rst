@@ -1279,8 +1279,8 @@ decodes. The core is never started in the cycle in which it presents an outcome,
 
 The construction runs beside the read-out, and the core never waited for it in these runs. The prepare does not
 hide behind a decode that is shorter than itself. In the candidate walk test an AL 1 attempt at N = 64
-decodes in 129 cycles, and the AL 16 prepare that follows leaves the core idle for 142 cycles. A full list of 48
-AL 2 attempts takes 15,694 cycles from job start to the end of the count pass.
+decodes in 105 cycles, and the AL 16 prepare that follows leaves the core idle for 169 cycles. A full list of 48
+AL 2 attempts takes 13,871 cycles from job start to ``o_job_done`` (test_srch.py, ``make test``).
 
 Checks and parameters
 ~~~~~~~~~~~~~~~~~~~~~

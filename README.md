@@ -276,7 +276,7 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 - No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode
   carries CRC-24. The decoder-core testbench runs that case.
 - The prepare of the next attempt does not hide behind a decode shorter than itself. An AL1 attempt at N=64 decodes in
-  129 cycles, and an AL16 prepare after it leaves the core idle for 142 cycles (`make test`, test_srch.py).
+  105 cycles, and an AL16 prepare after it leaves the core idle for 169 cycles (`make test`, test_srch.py).
 - The 62-cycle longest attempt at N=32 is proved only to depth 160. The unbounded proof gives 82 cycles, and both hold
   only at N=32 and L=4 with kal_list's outcome cut to free values. The uncut core reached depth 64 before a time-out.
 - The kal_jobq proof covers results that do not cross a 4 KB page, compares only the low four bits of the written tag,
