@@ -673,20 +673,43 @@ cycle in which the decode ends, because the specification names no other.
        RNTIs, up to the cycle before its end, each point twice. The attempt
        must be ABORTED and stop within 16 cycles.
      - 417
+   * - abort_at_decode_end
+     - CTRL.ABORT from one cycle before to two cycles after the decode end
+       of a job's first attempt, while the second is still in read-out, and
+       of its last attempt. In the end cycle the attempt may be ABORTED or
+       keep its outcome, which skips the second attempt or leaves the job
+       OK. Before the end only the first and after it only the second is
+       accepted. Every record, ABORT_DONE, CONSUMER, IRQ_STATUS and
+       ``o_irq`` are checked, and an empty job behind stays in the ring.
+     - 418
+   * - abort_meets_next_fetch
+     - CTRL.ABORT from two cycles before to three cycles after the read
+       address of the second of three descriptors, behind a job whose
+       status is final, on both rings. A descriptor whose read address went
+       out by the cycle after the abort took effect ends ABORTED with every
+       attempt SKIPPED and its list or payload unread. No read address goes
+       out later, CONSUMER points at the first descriptor left in the ring,
+       and after ENABLE the rest run in full with every descriptor read
+       once.
+     - 419
    * - counter_saturation
      - ERR_COUNT_FETCH through 65,538 descriptor read errors. It stays at
        65,535, every further error still sets FETCH_ERROR and ``o_irq``, and
        after a clear it counts 1. Skipped unless ``KAL_MEET_LONG=1``.
      - 413
 
-The sixteen tests of the regression simulate about 83,000 cycles. On a machine
-shared with two layout runs they took 103 s in the simulator and 79 s of wall
-time with two workers, start-up included. counter_saturation needs 738,700
-cycles and took 609 s, so it runs only by hand.
+The eighteen tests of the regression simulate about 101,000 cycles. On a
+machine shared with two layout runs they took 84 s in the simulator and 61 s
+of wall time with two workers, start-up included
+(``python -m pytest -n 2 dv/tests/test_top_meet.py``). counter_saturation
+needs 738,700 cycles and took 609 s, so it runs only by hand.
 
-Where CTRL.ABORT takes effect in the cycle in which an attempt's decode ends,
-the specification states no outcome, so abort_stop_in_decode aims at the cycle
-before it at the latest.
+abort_stop_in_decode aims at the cycle before a decode end at the latest, and
+abort_at_decode_end takes the end cycle and the two after it. In the end cycle
+the design let the attempt keep its outcome in every run, for the first
+attempt and for the last, so the other order is allowed but not seen. At an
+abort that takes effect in the cycle before the next read address, the design
+still sent that address and ended the descriptor ABORTED, on both rings.
 
 LLR intake tests
 ~~~~~~~~~~~~~~~~

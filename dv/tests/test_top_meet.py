@@ -1308,6 +1308,324 @@ async def abort_stop_in_decode(dut):
     env.finish()
 
 
+END_CANDS = [Candidate(16, 0, 12, 1, n=64), Candidate(0, 4, 40, 0, n=128)]  # AL1 decode, then a longer AL16 read-out
+
+
+def change_after(polls, old):
+    """(low, high, value): the windows of the event that first changed a polled register from `old`, and its new
+    value."""
+    for (k0, v0), (k1, v1) in zip(polls, polls[1:]):
+        if v0 == old and v1 != old:
+            return k0, k1 - 1, v1
+    return None
+
+
+def end_outcomes(job, bank, config, full, attempt, meet):
+    """(order, result) of every outcome allowed for an abort that takes effect `meet` cycles from the decode end of
+    `attempt`. An attempt that keeps its outcome leaves the attempts after it SKIPPED, or the job final if it was
+    the last."""
+    first = J.decode_job(job.raw, job.cand_raw, bank, config, full=full,
+                         stop=J.Stop(attempt + 1, aborted=attempt, job_status=J.JOB_ABORTED))
+    last = attempt == len(full) - 1
+    kept = J.decode_job(job.raw, job.cand_raw, bank, config, full=full,
+                        stop=None if last else J.Stop(attempt + 1, job_status=J.JOB_ABORTED))
+    allowed = [("abort first", first)] if meet <= 0 else []
+    if meet >= 0:
+        allowed.append(("outcome first", kept))
+    return allowed
+
+
+def pick_outcome(env, job, allowed, attempt, label):
+    """Takes the allowed result whose status of `attempt` the record shows. The whole record is compared later."""
+    got = J.unpack_result(env.read_result(job.result_addr))
+    status = got["records"][attempt]["status"] if len(got["records"]) > attempt else None
+    for order, result in allowed:
+        if result.attempts[attempt].status == status:
+            job.expected = result
+            return order
+    env.expect(False, f"{label}: attempt {attempt} has status {status} and the job {got['status']}, but only "
+                      f"{[(order, result.attempts[attempt].status) for order, result in allowed]} are allowed")
+    job.expected = allowed[-1][1]
+    return None
+
+
+def ring_reads(env, marks, ring=0):
+    """(window, index) of every descriptor read address of the ring since env.addresses[marks]."""
+    base = env.ring_base[ring]
+    end = base + (J.DESC_BYTES << env.ring_size[ring])
+    return [(k, (address - base) // J.DESC_BYTES) for k, _, channel, address, _ in env.addresses[marks:]
+            if channel == "ar" and base <= address < end]
+
+
+async def check_abort_done(env, met, complete, label, done_bit=REGS["IRQ_DONE_HIGH"]):
+    await env.expect_reg("IRQ_STATUS", REGS["IRQ_ABORT_DONE"] | done_bit, label)
+    await env.expect_reg("CTRL", 0, label)
+    await env.expect_reg("STATUS", 0, label)
+    env.expect(env.irq_rise_after(met) is not None and int(env.dut.o_irq.value),
+               f"{label}: ABORT_DONE did not raise o_irq")
+    await ClockCycles(env.dut.clk, 20)
+    late = env.writes_after(complete)
+    env.expect(not late, f"{label}: memory writes after the abort completed: {late[:3]}")
+
+
+@cocotb.test()
+async def abort_at_decode_end(dut):
+    """CTRL.ABORT taking effect from one cycle before to two cycles after the decode end of a job's first attempt,
+    while the second is still in read-out, and of its last attempt. In the end cycle either the abort comes first
+    and the attempt is ABORTED, or the attempt keeps its outcome and the abort meets the next phase, which skips the
+    second attempt or finds the job status final. Before the end only the first and after it only the second is
+    allowed. An empty job behind ends ABORTED if its read address went out by the cycle after the abort took effect,
+    and otherwise stays in the ring until ENABLE is set again."""
+    env = await start_meet(dut, seed=418)
+    rng = np.random.default_rng(418)
+    config = J.Config()
+    cands = END_CANDS
+    packet = slot_packet(rng, 8, cands, cces=18)
+    bank = packet.bank()
+    await env.send(packet)
+    await env.write("IRQ_ENABLE", REGS["IRQ_ABORT_DONE"])
+    await env.enable()
+    bounds = [None, None]
+    ends = None  # windows from the PRODUCER handshakes to the decode end of each attempt
+    cycles = None
+    full = None
+    retired = 0
+    orders = []
+    seen = {0: set(), 1: set()}
+    runs = [(None, None)] * 2 + [(attempt, offset) for attempt in (0, 1) for offset in (0, -1, 1, 2, 0)]
+    for trial, (attempt, offset) in enumerate(runs):
+        label = f"abort {offset} cycles from the end of attempt {attempt}" if attempt is not None else \
+            f"calibration run {trial}"
+        job = await env.post_decode(PdcchJob(0x5900 + trial, RNTIS[:2], cands, 2, 8, SCRAMBLE), bank, config, label,
+                                    publish=False)
+        behind = await env.run_empty(0, 0x5950 + trial, 0, publish=False)
+        full = full or J.outcomes(job.raw, job.cand_raw, bank, config)
+        await env.write("ATTEMPT_CYCLES_MAX", 0)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        marks = len(env.addresses)
+        at = window() + 4
+        producer = env.axil.write_access(REGS["HIGH_PRODUCER"], env.producer[0], at=at)
+        if attempt is None:
+            reads = poll_register(env, "ATTEMPT_CYCLES_MAX", at + trial, at + 1_500)
+        else:
+            target = at + ends[attempt] + offset
+            reads = poll_register(env, "ATTEMPT_CYCLES_MAX", target - 6 + trial % 2, target + 40)
+            abort = env.axil.write_access(REGS["CTRL"], 3, at=target - 1)
+        await env.axil.finish(producer)
+        job.posted = behind.posted = env.cycle
+        polls = await polled(env, reads)
+
+        # CALIBRATION
+        if attempt is None:
+            await env.wait_consumer(0, env.producer[0], poll=16)
+            retired += 2
+            cycles = record_cycles(env, job)
+            env.expect(cycles[0] < cycles[1], f"{label}: attempt cycles {cycles}, so ATTEMPT_CYCLES_MAX cannot show "
+                                              f"the second end")
+            for a, (old, new) in enumerate(((0, cycles[0]), (cycles[0], cycles[1]))):
+                found = change_windows(polls, old, new)
+                found = None if found is None else (found[0] - producer.accepted, found[1] - producer.accepted)
+                bounds[a] = narrow(bounds[a], found, f"{label}, attempt {a}")
+            if trial == 1:
+                env.expect(all(low == high for low, high in bounds), f"{label}: two runs left the ends at {bounds}")
+                ends = [low for low, _ in bounds]
+                gap = ends[1] - cycles[1] - ends[0]
+                env.expect(gap >= 8, f"{label}: the second decode starts about {gap} cycles after the first one ends, "
+                                     f"so an abort after that end can meet it in decode")
+                cocotb.log.info(f"the decodes end {ends} cycles after PRODUCER, in {cycles} cycles, the second "
+                                f"starting about {gap} cycles after the first ends")
+            await env.expect_reg("IRQ_STATUS", REGS["IRQ_DONE_HIGH"], label)
+            continue
+
+        # ABORT NEAR A DECODE END
+        await env.axil.finish(abort)
+        met = abort.accepted + 1
+        end = producer.accepted + ends[attempt]
+        meet = met - end
+        seen[attempt].add(meet)
+        label = f"abort {meet} cycles from the end of attempt {attempt}"
+        complete = await abort_complete(env, label)
+        order = pick_outcome(env, job, end_outcomes(job, bank, config, full, attempt, meet), attempt, label)
+        old = 0 if attempt == 0 else cycles[0]
+        found = change_after(polls, old)
+        if found is None:
+            env.expect(False, f"{label}: ATTEMPT_CYCLES_MAX stayed at {old} in windows {polls[0][0]} to {polls[-1][0]}")
+        elif order == "outcome first":
+            env.expect(found[2] == cycles[attempt] and found[0] <= end <= found[1],
+                       f"{label}: ATTEMPT_CYCLES_MAX took {found[2]} in windows {found[:2]}, the calibration runs "
+                       f"took {cycles[attempt]} in window {end}")
+        elif order == "abort first":
+            env.expect(found[1] - met <= 16, f"{label}: the ABORTED attempt stopped up to {found[1] - met} cycles "
+                                             f"after the abort took effect")
+        if meet == 0:
+            orders.append((attempt, order))
+
+        # THE JOB BEHIND
+        reads = ring_reads(env, marks)
+        late = [(k, index) for k, index in reads if k > met + 1]
+        env.expect(not late, f"{label}: descriptor read addresses (window, index) {late} after the abort took effect "
+                             f"in window {met}")
+        fetched = any(index == behind.index for _, index in reads)
+        if fetched:
+            behind.expected = J.all_skipped(behind.raw, J.JOB_ABORTED)
+        cocotb.log.info(f"{label}: {order}, job status {env.read_result(job.result_addr)[4]}, job behind "
+                        f"{'fetched' if fetched else 'left in the ring'}")
+        retired += 1 + fetched
+        await env.expect_reg("HIGH_CONSUMER", retired % 16, f"{label}: abort complete")
+        await check_abort_done(env, met, complete, label)
+        await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+        await env.enable()
+        retired += not fetched
+        await env.wait_consumer(0, retired % 16, poll=16)
+    for attempt in (0, 1):
+        env.expect({-1, 0, 1, 2} <= seen[attempt], f"aborts met the end of attempt {attempt} only at {seen[attempt]}")
+    cocotb.log.info(f"orders in the end cycle (attempt, order): {orders}")
+    await env.expect_reg("ERR_COUNT_DEADLINE", 0, "end")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
+@cocotb.test()
+async def abort_meets_next_fetch(dut):
+    """CTRL.ABORT taking effect from two cycles before to three cycles after the cycle in which the read address of
+    the second of three descriptors goes out, once the first job's status is final, on the high ring and on the low
+    ring. A descriptor whose read address went out by the cycle after the abort took effect ends ABORTED with every
+    attempt SKIPPED and its candidate list or payload unread. No read address goes out later, the descriptors not
+    fetched stay in the ring with CONSUMER at the first of them, and once ENABLE is set again they run in full and no
+    descriptor is read twice."""
+    env = await start_meet(dut, seed=419, low_size=3)
+    rng = np.random.default_rng(419)
+    config = J.Config()
+    packet = slot_packet(rng, 9, SHORT_CANDS, cces=8)
+    bank = packet.bank()
+    await env.send(packet)
+    await env.write("IRQ_ENABLE", REGS["IRQ_ABORT_DONE"])
+    await env.enable()
+    full = None
+    uci_jobs = []
+    sent = {0: {}, 1: {}}
+
+    async def post_three(ring, trial, label):
+        if ring == 0:
+            return (await env.post_decode(PdcchJob(0x5A00 + trial, RNTIS[:2], SHORT_CANDS[:1], 2, 9, SCRAMBLE), bank,
+                                          config, f"{label}, first job", publish=False),
+                    await env.post_decode(PdcchJob(0x5A40 + trial, RNTIS[:2], SHORT_CANDS, 2, 9, SCRAMBLE), bank,
+                                          config, f"{label}, second job", publish=False),
+                    await env.run_empty(0, 0x5A80 + trial, 0, publish=False))
+        jobs = []
+        for n, (tag, a, e) in enumerate(((0x5B00, 20, 100), (0x5B40, 40, 200), (0x5B80, 24, 120))):
+            jobs.append(await env.post_uci(tag + trial, random_payload(rng, a), e,
+                                           label=f"{label}, {('first', 'second', 'third')[n]} job", publish=False))
+        uci_jobs.extend(jobs)
+        return tuple(jobs)
+
+    for ring in (0, 1):
+        size = 1 << env.ring_size[ring]
+        done_bit = (REGS["IRQ_DONE_HIGH"], REGS["IRQ_DONE_LOW"])[ring]
+        end = None  # windows from the PRODUCER handshakes to the first job's decode end, high ring only
+        fetch = None  # window from the PRODUCER handshakes to the second descriptor's read address
+        retired = 0
+        for trial, offset in enumerate([None, None, 0, -1, 1, -2, 2, 3, -1]):
+            label = f"{RING_REG[ring]} ring, " + (f"abort {offset} cycles from the second read address"
+                                                  if offset is not None else f"calibration run {trial}")
+            jobs = await post_three(ring, trial, label)
+            first, second, _ = jobs
+            if ring == 0:
+                full = full or J.outcomes(first.raw, first.cand_raw, bank, config)
+            await env.write("ATTEMPT_CYCLES_MAX", 0)
+            await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+            marks = len(env.addresses)
+            at = window() + 4
+            producer = env.axil.write_access(REGS[f"{RING_REG[ring]}_PRODUCER"], env.producer[ring], at=at)
+            reads = []
+            if ring == 0:
+                reads = poll_register(env, "ATTEMPT_CYCLES_MAX", at + trial, at + 600) if offset is None else \
+                    poll_register(env, "ATTEMPT_CYCLES_MAX", at + end[0] - 6 + trial % 2, at + end[0] + 8)
+            if offset is not None:
+                abort = env.axil.write_access(REGS["CTRL"], 3, at=at + fetch + offset - 1)
+            await env.axil.finish(producer)
+            for job in jobs:
+                job.posted = env.cycle
+            polls = await polled(env, reads)
+
+            # CALIBRATION
+            if offset is None:
+                await env.wait_consumer(ring, env.producer[ring], poll=16)
+                retired += len(jobs)
+                if ring == 0:
+                    found = change_windows(polls, 0, record_cycles(env, first)[0])
+                    found = None if found is None else (found[0] - producer.accepted, found[1] - producer.accepted)
+                    end = narrow(end, found, label)
+                window_sent = [k for k, index in ring_reads(env, marks, ring) if index == second.index][0] - \
+                    producer.accepted
+                env.expect(fetch in (None, window_sent), f"{label}: second read address {window_sent} cycles after "
+                                                         f"PRODUCER, {fetch} in the first run")
+                fetch = window_sent
+                if trial == 1 and ring == 0:
+                    env.expect(end[0] == end[1], f"{label}: two runs left the decode end at {end} cycles")
+                    env.expect(fetch - end[0] >= 3, f"{label}: the second read address goes out {fetch - end[0]} "
+                                                    f"cycles after the first decode ends, so the earliest abort meets "
+                                                    f"it")
+                    cocotb.log.info(f"{label}: the first decode ends {end[0]} cycles after PRODUCER, and the second "
+                                    f"read address goes out {fetch - end[0]} cycles after that")
+                elif trial == 1:
+                    cocotb.log.info(f"{label}: the second read address goes out {fetch} cycles after PRODUCER")
+                await env.expect_reg("IRQ_STATUS", done_bit, label)
+                continue
+
+            # ABORT NEAR THE NEXT FETCH
+            await env.axil.finish(abort)
+            met = abort.accepted + 1
+            meet = met - (producer.accepted + fetch)
+            label = f"{RING_REG[ring]} ring, abort {meet} cycles from the second read address"
+            for job in jobs:
+                job.label = f"{label}, {job.label.split(', ')[-1]}"
+            complete = await abort_complete(env, label)
+            if ring == 0:
+                pick_outcome(env, first, end_outcomes(first, bank, config, full, 0, met - (producer.accepted + end[0])),
+                             0, label)
+            reads = ring_reads(env, marks, ring)
+            late = [(k, index) for k, index in reads if k > met + 1]
+            env.expect(not late, f"{label}: descriptor read addresses (window, index) {late} after the abort took "
+                                 f"effect in window {met}")
+            fetched = [job for job in jobs[1:] if any(index == job.index for _, index in reads)]
+            for job in fetched:
+                job.expected = J.all_skipped(job.raw, J.JOB_ABORTED) if ring == 0 else \
+                    J.Result(tag=job.expected.tag, status=J.JOB_ABORTED, mode=J.MODE_CODE_UCI)
+                env.expect(job.read_addr is None or env.first_read(job.read_addr, 8, job.posted) is None,
+                           f"{label}: the candidate list or payload of a descriptor fetched at the abort was read")
+            window_sent = [k for k, index in reads if index == second.index]
+            if meet >= 0:
+                env.expect(window_sent == [producer.accepted + fetch],
+                           f"{label}: second read address in windows {window_sent}, the calibration runs sent it in "
+                           f"window {producer.accepted + fetch}")
+            sent[ring].setdefault(meet, []).append(bool(window_sent))
+            cocotb.log.info(f"{label}: descriptors fetched at the abort {[job.index for job in fetched]}")
+            retired += 1 + len(fetched)
+            await env.expect_reg(f"{RING_REG[ring]}_CONSUMER", retired % size, f"{label}: abort complete")
+            await check_abort_done(env, met, complete, label, done_bit)
+
+            # THE REST RUNS ONCE ENABLE IS SET AGAIN
+            await env.write("IRQ_STATUS", REGS["IRQ_ALL"])
+            await env.enable()
+            retired += len(jobs) - 1 - len(fetched)
+            await env.wait_consumer(ring, retired % size, poll=16)
+            await env.expect_reg("IRQ_STATUS", done_bit, f"{label}, after ENABLE")
+            counts = [sum(index == job.index for _, index in ring_reads(env, marks, ring)) for job in jobs]
+            env.expect(counts == [1, 1, 1], f"{label}: descriptors read {counts} times")
+        env.expect({-2, -1, 0, 1, 2, 3} <= set(sent[ring]),
+                   f"{RING_REG[ring]} ring: aborts met the second read address only at {sorted(sent[ring])}")
+        cocotb.log.info(f"{RING_REG[ring]} ring: second read address sent by abort distance "
+                        f"{sorted(sent[ring].items())}")
+    await env.expect_reg("ERR_COUNT_DEADLINE", 0, "end")
+    await env.wait_idle()
+    await env.wait_uci_sent()
+    env.check_results()
+    env.check_uci_stream(uci_jobs)
+    env.finish()
+
+
 # COUNTERS
 
 
@@ -1503,7 +1821,8 @@ async def producer_writes_during_fetch(dut):
 TESTS = ["packet_meets_bank_in_use", "match_beside_later_slot", "packets_with_one_slot", "tick_at_tlast",
          "deadline_write_at_tlast", "wait_ticks_write_at_wait", "expiry_meets_match", "abort_meets_decode",
          "abort_meets_read", "ctrl_write_at_abort_done", "drop_counters_same_cycle", "producer_writes_during_fetch",
-         "abort_meets_failing_fetch", "max_clear_at_attempt_end", "tick_at_decode_end", "abort_stop_in_decode"]
+         "abort_meets_failing_fetch", "max_clear_at_attempt_end", "tick_at_decode_end", "abort_stop_in_decode",
+         "abort_at_decode_end", "abort_meets_next_fetch"]
 
 
 @pytest.mark.top

@@ -295,13 +295,14 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   end the winner can have the larger metric. A GATED stop can likewise report a path other than the one whose metric
   stopped it. In 2,400 model frames over repetition, puncturing and shortening no finished frame had two unfailed
   paths, so the accuracy figures are not expected to move, but the case is not measured.
-- Some meeting points are not checked at the top level in CI. A counter at 65,535 is checked only by
-  counter_saturation in test_top_meet.py, which needs 738,700 cycles (609 s in the simulator), so it is skipped unless
-  `KAL_MEET_LONG=1` is set. An abort that takes effect in the cycle in which an attempt's decode ends is not checked,
-  because the specification states no outcome for it. The top-level tests take the end of an attempt from the update
-  of the ATTEMPT_CYCLES registers, since the ports show it nowhere else. A PRODUCER write during a fetch is checked
-  only for the earliest fetch, because no fetch can start in the cycle of the write. The later-slot answer of
-  kal_llr_bank in the cycle of a bank's expiry is checked only by the kal_jobq unit test through its bank stand-in.
+- Some meeting points are not checked at the top level in CI. A counter at 65,535 is checked only by counter_saturation
+  in test_top_meet.py, which needs 738,700 cycles (609 s in the simulator), so it is skipped unless `KAL_MEET_LONG=1` is
+  set. The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, since the ports
+  show it nowhere else. An abort in the cycle in which an attempt's decode ends showed only the order in which the
+  attempt keeps its outcome, so the order in which the abort comes first is not seen at the top level. A PRODUCER write
+  during a fetch is checked only for the earliest fetch, because no fetch can start in the cycle of the write. The
+  later-slot answer of kal_llr_bank in the cycle of a bank's expiry is checked only by the kal_jobq unit test through
+  its bank stand-in.
 - A bank whose lock is granted in the cycle of its expiry pulse reads READY with IN_USE set in that one cycle,
   although kal_jobq refuses the grant, because clearing it there would put the expiry pulse straight onto `tready`.
   When the WAIT_TICKS-th tick beats a new grant, or a decode ends, the bank lock clears one cycle after kal_jobq drops
