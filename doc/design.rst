@@ -847,20 +847,31 @@ the pattern index, so each path's best eight patterns are exact, and the global 
      - Work
      - Register
    * - 1
-     - 120 pairwise comparisons per path, per pattern the count of valid patterns ahead of it (its rank), and a
-       one-hot selection of ranks 0 to 7 of each path into a ranked list of eight
-     - g_path[l].pruned_r
+     - 120 pairwise comparisons per path, per pattern the count of valid patterns ahead of it (its rank), and the
+       pattern of each rank 0 to 7 of each path. The 16 metrics of each path are registered as they arrive.
+     - g_path[l].picks_r, g_path[l].metric_r
    * - 2
-     - Four merges of two ranked lists into the best eight, then two merges of their results
-     - g_merge[0].merged_r
+     - The metric of each picked pattern (a 16:1 select), then four merges of two ranked lists into the best eight
+     - g_merge[1].merged_r
    * - 3
-     - One merge, then the list size mask
-     - g_merge[1].merged_r (the outputs)
+     - Two merges, then one merge of their results, then the list size mask
+     - g_merge[2].merged_r (the outputs)
 
 The comparisons of stage 1 are 10 bits wide. Every pattern metric of a path lies between its path metric and the path
 metric plus 508, and saturation only pulls values down to 4095, so two extensions of one path never differ by more than
 508. The top bit of the 10-bit difference then orders them, ties included, because a tie goes to the lower pattern. An
 assertion checks this window on every valid input.
+
+The rank is counted in thermometer code and saturates at L, because only ranks below L are picked. Two such counts
+add in one AND-OR level per bit, so a tree of four levels counts the 15 comparisons of a pattern without a binary
+adder and without a compare against each rank. An invalid pattern counts every other pattern as ahead of it, so it
+never reaches a rank below L and needs no gate of its own after the count.
+
+Stage 1 registers the picked patterns, not the picked metrics. A metric selected in stage 1 would put two paths from
+the ports on one flop, the long one through the ranks and a short one from the metric's own port, and a hold buffer
+for the short path would also delay the long one. In the first layout of kal_sort such a buffer took 0.60 ns from
+the rank path. The metric flops now see only their ports, and the pick flops see the ports only through the
+comparisons and the count, so each gets its own hold repair. The cost is the 192 metric flops of every path.
 
 A merge takes two ranked lists whose parents are all lower on one side. A metric tie therefore goes to the lower side,
 and the merge compares metrics only, never parent or pattern. Output position k takes the entry that has exactly k
@@ -879,18 +890,20 @@ Timing of a leaf:
   is not withdrawn.
 - Survivor fields of ranks that are not valid carry no meaning, and o_surv_valid is low whenever o_valid is low.
 
-The parameter L (2, 4 or 8) sets the paths, the list length and the merge levels for reduced builds. Every register
-stage after the first takes up to two merge levels, the number that SORT_LATENCY = 3 needs at L = 8. A build with fewer
-merge levels (L = 4 and L = 2 need one merge stage) delays its result so that SORT_LATENCY still holds at the ports.
+The parameter L (2, 4 or 8) sets the paths, the list length and the merge levels for reduced builds. The merge levels
+are spread over the SORT_LATENCY - 1 stages after the first, and a later stage never takes fewer than an earlier one,
+because stage 2 also selects the metrics. At L = 4 stages 2 and 3 take one level each, and at L = 2 stage 2 only
+selects the metrics. Every build therefore delivers its survivors at SORT_LATENCY without a delay stage.
 
 Figures
 ~~~~~~~
 
 We synthesized both units with yosys and abc on the IHP SG13G2 slow-corner library (1.08 V, 125 C) and timed the netlists
-in OpenROAD at 10.4 ns, with 0.3 ns setup uncertainty and 1 ns input and output delays, after the pre-placement buffering
-of high-fanout nets (``make synth-unit TOP=kal_sort`` and ``TOP=kal_leaf``). The figures are before placement and carry
-no wire load, so some of the slack will go to wires. They were taken before ``synth-unit`` moved to the port delays of the
-layout constraints (2.0 ns), so their port paths are about 1 ns better than a run today.
+in OpenROAD at 10.4 ns with 0.3 ns setup uncertainty, after the pre-placement buffering of high-fanout nets. The figures
+are before placement and carry no wire load, so some of the slack will go to wires. The kal_sort rows use the 2.0 ns
+port delays of the layout constraints (``make synth-unit TOP=kal_sort``, and ``PARAMS="L=4"`` for the layout size). The
+kal_leaf row was taken with the former 1 ns port delays (``make synth-unit TOP=kal_leaf``), so its port paths are about
+1 ns better than a run today.
 
 .. list-table::
    :header-rows: 1
@@ -901,20 +914,31 @@ layout constraints (2.0 ns), so their port paths are about 1 ns better than a ru
    * - kal_leaf
      - 18,511
      - 4.57
-   * - kal_sort stage 1 (ranks and selection)
-     - 59,741 for the unit
-     - 3.39
-   * - kal_sort stage 2 (two merge levels)
+   * - kal_sort stage 1 (ranks and picks)
+     - 60,969 for the unit
+     - 3.47
+   * - kal_sort stage 2 (metric select and one merge level)
      -
-     - 4.45
-   * - kal_sort stage 3 (merge and mask)
+     - 5.78
+   * - kal_sort stage 3 (two merge levels and mask)
      -
-     - 6.57
+     - 4.53
+   * - kal_sort at L = 4, stage 1
+     - 19,608 for the unit
+     - 4.15
+   * - kal_sort at L = 4, stages 2 and 3
+     -
+     - 6.26 and 7.13
 
-Flops take 32 % of the area of kal_leaf (254,000 um2) and 12 % of kal_sort (655,000 um2). Every stage keeps more than
-3.3 ns for wires. The five-stage sorter that this one replaces gave 4.70 ns for the ranks, 8.31 ns for the selection
-and 6.75 to 6.83 ns for the merges in the same flow, so joining ranks and selection costs about 1.3 ns and chaining
-two merges about 2.3 ns. With all three merge levels in one stage (SORT_LATENCY = 2) the worst slack was 2.18 ns, with
+Flops take 32 % of the area of kal_leaf (254,000 um2) and 16 % of kal_sort (787,000 um2). Every stage keeps more than
+3.4 ns for wires. Before the metric select moved to stage 2, when stage 1 selected the metrics after a binary count and
+stage 2 took two merge levels, the same runs gave 2.43 ns for stage 1 at L = 8 (59,741 cells, 655,000 um2) and 2.79 ns
+at L = 4 (18,791 cells, 207,000 um2). The new stage 1 is 1.0 ns faster at L = 8 and 1.4 ns at L = 4, and the unit
+grows by about a fifth in area, most of it the metric flops and the 16:1 selects of stage 2.
+
+With the former 1 ns port delays, the five-stage sorter that this one replaces gave 4.70 ns for the ranks, 8.31 ns for
+the selection and 6.75 to 6.83 ns for the merges, so joining ranks and selection cost about 1.3 ns and chaining two
+merges about 2.3 ns. With all three merge levels in one stage (SORT_LATENCY = 2) the worst slack was 2.18 ns, with
 1.6 ns of buffers on that path, and we keep the cycle as margin for wires.
 
 Verification

@@ -19,11 +19,7 @@ module kal_sort
 );
 
   localparam int unsigned MERGE_LEVELS = $clog2(L);
-  localparam int unsigned MERGE_STAGES_MAX = SORT_LATENCY - 1;
-  localparam int unsigned MERGES_PER_STAGE = ($clog2(L_MAX) + MERGE_STAGES_MAX - 1) / MERGE_STAGES_MAX;
-  localparam int unsigned STAGES = 1 + (MERGE_LEVELS + MERGES_PER_STAGE - 1) / MERGES_PER_STAGE;
-  localparam int unsigned PAD_STAGES = SORT_LATENCY - STAGES;
-  localparam int unsigned RANK_W = PATTERN_W;
+  localparam int unsigned MERGE_STAGES = SORT_LATENCY - 1;
   localparam int unsigned WINDOW_W = LEAF_METRIC_W + 1;
 
   typedef struct packed {
@@ -36,10 +32,11 @@ module kal_sort
   typedef entry_t [L-1:0] list_t;
 
   typedef struct packed {
-    logic [LEAF_PATTERNS-1:0]             valid;
-    logic [LEAF_PATTERNS-1:0][PM_W-1:0]   metric;
-    logic [LEAF_PATTERNS-1:0][RANK_W-1:0] rank;
-  } ranked_t;
+    logic [L-1:0]                valid;
+    logic [L-1:0][PATTERN_W-1:0] pattern;
+  } picks_t;  // pattern of each rank of one path
+
+  typedef logic [L-1:0] tally_t;  // bit k - 1 set for a count of k or more
 
   // ORDER OF TWO PATTERNS OF ONE PATH
   // The patterns of one path lie within 4 * MAG_MAX of its path metric, saturated or not, so the
@@ -50,56 +47,24 @@ module kal_sort
     return !difference[WINDOW_W-1];
   endfunction
 
-  // COUNT OF SET BITS
-  function automatic logic [RANK_W-1:0] count_ones(input logic [LEAF_PATTERNS-1:0] bits);
-    logic [3:0][2:0] nibble;
-    for (int n = 0; n < 4; n++) begin
-      nibble[n] = (3'(bits[4*n]) + 3'(bits[4*n+1])) + (3'(bits[4*n+2]) + 3'(bits[4*n+3]));
+  // SUM OF TWO COUNTS SATURATED AT L
+  function automatic tally_t tally_add(input tally_t a, input tally_t b);
+    tally_t sum;
+    for (int k = 1; k <= L; k++) begin
+      sum[k-1] = a[k-1] || b[k-1];
+      for (int i = 1; i < k; i++) sum[k-1] = sum[k-1] || (a[i-1] && b[k-i-1]);
     end
-    return RANK_W'((5'(nibble[0]) + 5'(nibble[1])) + (5'(nibble[2]) + 5'(nibble[3])));
+    return sum;
   endfunction
 
-  // RANKS WITHIN ONE PATH
-  // A valid pattern's rank is the number of valid patterns ahead of it. Ties go to the lower pattern.
-  function automatic ranked_t rank_path(input logic [LEAF_PATTERNS-1:0][PM_W-1:0] metric,
-                                        input logic [LEAF_PATTERNS-1:0] valid);
-    logic [LEAF_PATTERNS-1:0][LEAF_PATTERNS-1:0] not_above;
-    logic [LEAF_PATTERNS-1:0][LEAF_PATTERNS-1:0] ahead;
-    ranked_t result;
-
-    not_above = '0;
-    for (int i = 0; i < LEAF_PATTERNS; i++) begin
-      for (int j = i + 1; j < LEAF_PATTERNS; j++) begin
-        not_above[i][j] = window_not_above(metric[i][WINDOW_W-1:0], metric[j][WINDOW_W-1:0]);
-      end
-    end
-
-    ahead = '0;
-    for (int i = 0; i < LEAF_PATTERNS; i++) begin
-      for (int j = 0; j < LEAF_PATTERNS; j++) begin
-        if (j < i) ahead[i][j] = valid[j] && not_above[j][i];
-        else if (j > i) ahead[i][j] = valid[j] && !not_above[i][j];
-      end
-    end
-
-    result.valid  = valid;
-    result.metric = metric;
-    for (int i = 0; i < LEAF_PATTERNS; i++) result.rank[i] = count_ones(ahead[i]);
-    return result;
-  endfunction
-
-  // BEST L PATTERNS OF ONE PATH
-  function automatic list_t select_path(input ranked_t ranked, input logic [PATH_W-1:0] parent);
-    list_t result;
-    result = '0;
-    for (int r = 0; r < L; r++) begin
-      for (int p = 0; p < LEAF_PATTERNS; p++) begin
-        if (ranked.valid[p] && ranked.rank[p] == RANK_W'(r)) begin
-          result[r] = result[r] | {1'b1, ranked.metric[p], parent, PATTERN_W'(p)};
-        end
-      end
-    end
-    return result;
+  // COUNT OF SET BITS SATURATED AT L
+  // Only ranks below L are picked, so a saturated count in thermometer code gives each rank in a balanced
+  // tree of AND-OR levels, with no binary adder and no compare against the rank.
+  function automatic tally_t count_ones(input logic [LEAF_PATTERNS-1:0] bits);
+    tally_t [2*LEAF_PATTERNS-1:1] node;  // heap order, bit n at LEAF_PATTERNS + n
+    for (int n = 0; n < LEAF_PATTERNS; n++) node[LEAF_PATTERNS+n] = tally_t'(bits[n]);
+    for (int n = LEAF_PATTERNS - 1; n >= 1; n--) node[n] = tally_add(node[2*n], node[2*n+1]);
+    return node[1];
   endfunction
 
   // MERGE OF TWO RANKED LISTS
@@ -139,51 +104,110 @@ module kal_sort
     $error("kal_sort supports L of 2, 4 or 8");
   end
 
-  if (STAGES > SORT_LATENCY) begin : g_bad_latency
-    $error("kal_sort needs at least %0d stages", STAGES);
+  if (SORT_LATENCY < 3) begin : g_bad_latency
+    $error("kal_sort needs a SORT_LATENCY of 3 or more");
   end
 
   // STAGE VALIDS AND LIST SIZE
-  logic [STAGES-1:0]                  stage_valid_r;
-  logic [STAGES-2:0][LIST_LOG2_W-1:0] stage_list_log2_r;
+  logic [SORT_LATENCY-1:0]                  stage_valid_r;
+  logic [MERGE_STAGES-1:0][LIST_LOG2_W-1:0] stage_list_log2_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) stage_valid_r <= '0;
-    else stage_valid_r <= {stage_valid_r[STAGES-2:0], i_valid};
+    else stage_valid_r <= {stage_valid_r[SORT_LATENCY-2:0], i_valid};
   end
 
   always_ff @(posedge clk) begin
     stage_list_log2_r[0] <= i_list_log2;
-    for (int s = 1; s < STAGES - 1; s++) stage_list_log2_r[s] <= stage_list_log2_r[s-1];
+    for (int s = 1; s < MERGE_STAGES; s++) stage_list_log2_r[s] <= stage_list_log2_r[s-1];
   end
 
-  // STAGE 1: BEST PATTERNS OF EACH PATH
-  list_t [STAGES-1:0][L-1:0] stage_list;
+  // STAGE 1: RANKS OF EACH PATH
+  // The metrics are registered beside the picked patterns and selected in the next stage. Selected here, a metric
+  // flop would end both the long rank path and a short path from its own port, and a hold fix of the short path
+  // would delay the long one.
+  list_t [MERGE_STAGES:0][L-1:0] stage_list;
 
   for (genvar l = 0; l < L; l++) begin : g_path
-    list_t pruned_r;
+    logic   [LEAF_PATTERNS-1:0][LEAF_PATTERNS-1:0] not_above;
+    logic   [LEAF_PATTERNS-1:0][LEAF_PATTERNS-1:0] ahead;
+    logic   [LEAF_PATTERNS-1:0][            L-1:0] at_rank;  // bit r set for a count of exactly r
+    picks_t                                        picks;
+    picks_t                                        picks_r;
+    logic   [LEAF_PATTERNS-1:0][         PM_W-1:0] metric_r;
 
-    always_ff @(posedge clk) begin
-      pruned_r <= select_path(rank_path(i_ext_metric[l], i_ext_valid[l]), PATH_W'(l));
+    // Patterns ahead of each pattern
+    // A valid pattern's rank is the number of valid patterns ahead of it. Ties go to the lower pattern. An invalid
+    // pattern counts every other pattern as ahead, which keeps it out of the ranks below L without a gate after the
+    // count, so its valid bit reaches the picks only through the count.
+    always_comb begin
+      not_above = '0;
+      for (int i = 0; i < LEAF_PATTERNS; i++) begin
+        for (int j = i + 1; j < LEAF_PATTERNS; j++) begin
+          not_above[i][j] = window_not_above(i_ext_metric[l][i][WINDOW_W-1:0], i_ext_metric[l][j][WINDOW_W-1:0]);
+        end
+      end
+
+      ahead = '0;
+      for (int i = 0; i < LEAF_PATTERNS; i++) begin
+        for (int j = 0; j < LEAF_PATTERNS; j++) begin
+          if (j < i) ahead[i][j] = !i_ext_valid[l][i] || (i_ext_valid[l][j] && not_above[j][i]);
+          else if (j > i) ahead[i][j] = !i_ext_valid[l][i] || (i_ext_valid[l][j] && !not_above[i][j]);
+        end
+      end
     end
 
-    assign stage_list[0][l] = pruned_r;
+    // Ranks
+    for (genvar p = 0; p < LEAF_PATTERNS; p++) begin : g_pattern
+      tally_t tally;
+
+      assign tally      = count_ones(ahead[p]);
+      assign at_rank[p] = {tally[L-2:0], 1'b1} & ~tally;
+    end
+
+    // Pattern of each rank
+    always_comb begin
+      picks = '0;
+      for (int p = 0; p < LEAF_PATTERNS; p++) begin
+        for (int r = 0; r < L; r++) begin
+          if (at_rank[p][r]) begin
+            picks.valid[r]   = 1'b1;
+            picks.pattern[r] = picks.pattern[r] | PATTERN_W'(p);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      picks_r  <= picks;
+      metric_r <= i_ext_metric[l];
+    end
+
+    // Metric select, first step of stage 2
+    always_comb begin
+      for (int r = 0; r < L; r++) begin
+        stage_list[0][l][r].valid   = picks_r.valid[r];
+        stage_list[0][l][r].metric  = metric_r[picks_r.pattern[r]];
+        stage_list[0][l][r].parent  = PATH_W'(l);
+        stage_list[0][l][r].pattern = picks_r.pattern[r];
+      end
+    end
   end
 
-  // MERGE TREE
-  // Each register stage applies MERGES_PER_STAGE merge levels, so with SORT_LATENCY = 3 the first two levels share a
-  // stage and the last level has one of its own.
+  // MERGE STAGES
+  // The merge levels are spread over the stages with the later stages taking more, because the metric select
+  // comes first. With SORT_LATENCY = 3 and L of 4 or 8, stage 2 takes one level, and stage 3 takes the rest and the
+  // list size mask.
   logic [L-1:0] list_mask;
 
   always_comb begin
-    for (int r = 0; r < L; r++) list_mask[r] = r < (1 << stage_list_log2_r[STAGES-2]);
+    for (int r = 0; r < L; r++) list_mask[r] = r < (1 << stage_list_log2_r[MERGE_STAGES-1]);
   end
 
-  for (genvar j = 0; j < STAGES - 1; j++) begin : g_merge
-    localparam int unsigned FIRST = j * MERGES_PER_STAGE;
-    localparam int unsigned LAST = (FIRST + MERGES_PER_STAGE < MERGE_LEVELS) ? FIRST + MERGES_PER_STAGE - 1 :
-        MERGE_LEVELS - 1;
-    localparam int unsigned LISTS = L >> (LAST + 1);
+  for (genvar j = 1; j <= MERGE_STAGES; j++) begin : g_merge
+    localparam int FIRST = ((j - 1) * MERGE_LEVELS) / MERGE_STAGES;
+    localparam int NEXT = (j * MERGE_LEVELS) / MERGE_STAGES;
+    localparam int unsigned LISTS = L >> NEXT;
 
     list_t [LISTS-1:0] merged;
     list_t [LISTS-1:0] merged_r;
@@ -191,11 +215,11 @@ module kal_sort
     // Merges in place: list a is written after lists 2a and 2a + 1 are read.
     always_comb begin
       list_t [L-1:0] level;
-      level = stage_list[j];
-      for (int m = FIRST; m <= LAST; m++) begin
+      level = stage_list[j-1];
+      for (int m = FIRST; m < NEXT; m++) begin
         for (int a = 0; a < (L >> (m + 1)); a++) level[a] = merge_lists(level[2*a], level[2*a+1]);
       end
-      if (LAST == MERGE_LEVELS - 1) begin
+      if (j == MERGE_STAGES) begin
         for (int r = 0; r < L; r++) level[0][r].valid = level[0][r].valid && list_mask[r];
       end
       merged = level[LISTS-1:0];
@@ -206,38 +230,16 @@ module kal_sort
     end
 
     always_comb begin
-      stage_list[j+1] = '0;
-      stage_list[j+1][LISTS-1:0] = merged_r;
+      stage_list[j] = '0;
+      stage_list[j][LISTS-1:0] = merged_r;
     end
   end
 
   // OUTPUT
   list_t survivors;
 
-  // Builds with a shorter list delay the result, so SORT_LATENCY holds at the ports.
-  if (PAD_STAGES == 0) begin : g_direct
-    assign survivors = stage_list[STAGES-1][0];
-    assign o_valid   = stage_valid_r[STAGES-1];
-  end else begin : g_pad
-    list_t [PAD_STAGES-1:0] delay_r;
-    logic  [PAD_STAGES-1:0] delay_valid_r;
-
-    always_ff @(posedge clk) begin
-      delay_r[0] <= stage_list[STAGES-1][0];
-      for (int d = 1; d < PAD_STAGES; d++) delay_r[d] <= delay_r[d-1];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || i_flush) delay_valid_r <= '0;
-      else begin
-        delay_valid_r[0] <= stage_valid_r[STAGES-1];
-        for (int d = 1; d < PAD_STAGES; d++) delay_valid_r[d] <= delay_valid_r[d-1];
-      end
-    end
-
-    assign survivors = delay_r[PAD_STAGES-1];
-    assign o_valid   = delay_valid_r[PAD_STAGES-1];
-  end
+  assign survivors = stage_list[MERGE_STAGES][0];
+  assign o_valid   = stage_valid_r[SORT_LATENCY-1];
 
   always_comb begin
     o_surv_valid   = '0;
@@ -306,6 +308,24 @@ module kal_sort
     assert property (@(posedge clk) disable iff (!rst_n)
         i_valid |-> path_high[l] - path_low[l] <= PM_W'(LEAF_BITS * MAG_MAX))
     else $error("metrics of path %0d spread beyond one leaf metric", l);
+  end
+
+  // Picks of each path: the first min(L, valid patterns) ranks
+  for (genvar l = 0; l < L; l++) begin : g_check_picks
+    logic [COUNT_W-1:0] valid_count;
+    logic [COUNT_W-1:0] pick_count;
+
+    always_comb begin
+      valid_count = '0;
+      pick_count  = '0;
+      for (int p = 0; p < LEAF_PATTERNS; p++) valid_count += COUNT_W'(seen_valid_r[0][l][p]);
+      if (valid_count > COUNT_W'(L)) valid_count = COUNT_W'(L);
+      for (int r = 0; r < L; r++) pick_count += COUNT_W'(g_path[l].picks_r.valid[r]);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) stage_valid_r[0] |->
+        pick_count == valid_count && ((g_path[l].picks_r.valid + 1'b1) & g_path[l].picks_r.valid) == '0)
+    else $error("path %0d picked %0d ranks for %0d valid patterns", l, pick_count, valid_count);
   end
 
   // A list code of 0 would keep one path, and one above log2 L would leave the list short of its size.

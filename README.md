@@ -115,20 +115,21 @@ delays. The tables below and in the Layout section use the layout's 2.0 ns.
 | kal_cons | 88,665 | +2.27 ns |
 | kal_tree | 311,204 | +1.77 ns |
 | kal_leaf | 18,511 | +4.57 ns |
-| kal_sort | 59,741 | +3.39 ns |
 | kal_list | 78,647 | +3.21 ns |
 | kal_srch | 84,071 | +1.42 ns |
 | kal_enc | 44,416 | +2.26 ns |
 | kal_core | 444,256 | +3.95 ns |
 | kal_top (`make synth`) | 762,570 | +0.76 ns |
 
-Five units timed again at full size with the present `syn/constraint.sdc` (`make synth-unit TOP=<unit>`):
+Six units timed again at full size with the present `syn/constraint.sdc` (`make synth-unit TOP=<unit>`). kal_sort's
+worst hold path runs from a port straight into a flop, which the layout's hold repair fixes:
 
 | Unit | Cells | Worst setup slack | Worst hold slack |
 |---|---|---|---|
 | kal_rrec | 61,059 | +5.29 ns | +0.08 ns |
 | kal_cons | 89,267 | +2.49 ns | +0.12 ns |
 | kal_tree | 280,950 | +2.16 ns | +0.07 ns |
+| kal_sort | 60,969 | +3.47 ns | -0.04 ns |
 | kal_list | 79,487 | +2.30 ns | +0.05 ns |
 | kal_srch | 84,250 | +1.68 ns | +0.01 ns |
 
@@ -164,7 +165,8 @@ short logic makes. At the fast corner:
 | kal_sort | 0.32 / 0.36 / 0.44 ns | 93 | 11 | 82 (5 from input ports) | 109 |
 | kal_leaf | 0.61 / 0.70 / 0.80 ns | 111 | 87 | 24 (24 from input ports) | 95 |
 
-The logic makes most endpoints in kal_dec, kal_jobq and kal_sort, so the clock-tree settings stay at the flow's
+kal_sort's row comes from its former RTL, in which stage 1 also selected the metrics. The logic makes most endpoints
+in kal_dec, kal_jobq and kal_sort, so the clock-tree settings stay at the flow's
 defaults. In kal_leaf the tree makes most of them, but they cost only 95 hold buffers. On kal_jobq's tree the same
 count at the former 0.2 ns margin gives 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that
 feeds its own D input. That margin, and not the tree, gave the 7,887 delay cells of its earlier run. A trial on
@@ -177,7 +179,7 @@ circuit with fewer paths, entries or code positions:
 | Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
 |---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 311,204 |
-| kal_sort | L=4 | 18,791 | 59,741 |
+| kal_sort | L=4 | 19,608 | 60,969 |
 | kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
@@ -193,6 +195,7 @@ were referenced to a flop clock pin, which changes no setup figure before clock-
 | Unit | Size | Cells | Flops | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 2,823 | +3.40 ns | `i_op` to the stage-4 write data of row 2, 18 levels |
+| kal_sort | L=4 | 19,608 | 1,079 | +4.15 ns | `i_ext_metric` to the picks of path 3, 17 levels |
 | kal_list | L=4, LOG_N_MAX=8 | 33,471 | 2,955 | +2.69 ns | `i_frozen_metric` to `o_trace`, 25 levels |
 | kal_srch | ATTEMPTS=12 | 29,107 | 4,848 | +1.63 ns | hit weight multiply, `new_e_r` to `best_weight_r`, 37 levels |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 5,701 | +5.39 ns | channel buffer block to block, 17 levels |
@@ -212,7 +215,8 @@ kal_dec's RTL has changed since its run only in assertions and comments, which s
 passed with 39,905 cells (slow +1.068 / +0.287 ns, fast +5.216 / +0.079 ns, no DRC, unrouted net or antenna
 violation) on its RTL before the deadline and bank-lock fixes, so that run no longer counts and the unit must be laid
 out again. kal_sort and kal_llr_in have had one run each under the present constraints, with setup misses after
-global routing and no final result (Known issues).
+global routing and no final result (Known issues). kal_sort's run was made on its RTL before the metric select moved
+to stage 2, so the unit must be laid out again.
 
 kal_dec's detailed routing reached 0 violations in 14 iterations from 5,271, and two antenna repair rounds removed
 the 7 antenna violations it left. kal_jobq's reached 0 from 20,164, and one round removed its 10. The two ran side by
@@ -233,10 +237,14 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 - Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs,
   kal_dec and kal_leaf pass. kal_jobq passed before its deadline and bank-lock fixes and must be laid out again, and
   kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have not been laid out (Layout section).
-  kal_sort's first run under the present constraints left -0.018 ns of setup slack after global routing, on the path
-  from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay cell that it shares
-  with a short path to the same flop. That run had no result yet: its first detailed-routing iteration took about
-  85 minutes and ended with 46,611 violations. kal_llr_in's first run under the present constraints left -0.33 ns of
+  kal_sort's first run under the present constraints, on its former RTL, left -0.018 ns of setup slack after global
+  routing, on the path from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay
+  cell that it shares with a short path to the same flop. Its first detailed-routing iteration took about 85 minutes
+  and ended with 46,611 violations. Stage 1 now registers the metrics beside the picked patterns, so that no flop ends
+  both a rank path and a short path from a port, and at the layout size the worst setup slack before placement went
+  from +2.79 to +4.15 ns (`make synth-unit TOP=kal_sort PARAMS="L=4"`). The new RTL has not been laid out. It has
+  650 more flops, and the 768 metric flops that the ports drive directly miss hold before repair, so the hold repair
+  is expected to add a delay cell to most of them. kal_llr_in's first run under the present constraints left -0.33 ns of
   setup slack at the slow corner after global routing (156 hold buffers at clock-tree synthesis), on the CCE-sum scan
   from `u_norm.o_sum_cce` through the read of the bank's sum flop array into `u_norm.sum_r`, 9.9 ns of logic and wire
   behind balanced clocks. The flow's repair left it, so the run was stopped in detailed routing, and the read must
