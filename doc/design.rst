@@ -870,7 +870,7 @@ never reaches a rank below L and needs no gate of its own after the count.
 Stage 1 registers the picked patterns, not the picked metrics. A metric selected in stage 1 would put two paths from
 the ports on one flop, the long one through the ranks and a short one from the metric's own port, and a hold buffer
 for the short path would also delay the long one. In the first layout of kal_sort such a buffer took 0.60 ns from
-the rank path. The metric flops now see only their ports, and the pick flops see the ports only through the
+the rank path. The metric flops see only their ports, and the pick flops see the ports only through the
 comparisons and the count, so each gets its own hold repair. The cost is the 192 metric flops of every path.
 
 A merge takes two ranked lists whose parents are all lower on one side. A metric tie therefore goes to the lower side,

@@ -189,8 +189,8 @@ circuit with fewer paths, entries or code positions:
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
 Timing at the layout sizes, with the port delays and uncertainty of the layout SDC, at the slow corner before placement
-and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). These runs came before the port delays
-were referenced to a flop clock pin, which changes no setup figure before clock-tree synthesis:
+and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). Except for kal_sort's, these runs came
+before the port delays were referenced to a flop clock pin, which changes no setup figure before clock-tree synthesis:
 
 | Unit | Size | Cells | Flops | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
@@ -251,6 +251,10 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   be pipelined in the RTL. The flops that drive the SRAM macro inputs miss slow-corner hold by
   0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's
   hold repair closed in the global routing of both units under the former constraints.
+- kal_list's metric and offset flops (pm_r, offset_r) end both its longest paths, through the frozen-leaf minimum
+  (+2.69 ns at the layout size before placement, `make synth-unit TOP=kal_list PARAMS="L=4 LOG_N_MAX=8"`), and short
+  paths from `i_frozen_metric` and `i_surv_metric`, the mix that cost kal_sort 0.60 ns of setup slack in its layout.
+  The list update must complete in the cycle of its leaf, so the two cannot be split without a cycle more per leaf.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
