@@ -1204,9 +1204,9 @@ reports it, so two compile jobs together can take more.
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
 netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
 runs. Both gate-level runs of kal_sort used its RTL from before the metric
-select moved to stage 2, and they have not been repeated. kal_tree passed again with its leaf valid also checked in reset (22 min
-beside the CI run). After the strobe fix the kal_regs netlist passed again in
-13 s and 0.1 GB.
+select moved to stage 2, and they have not been repeated. kal_tree passed
+again with its leaf valid also checked in reset (22 min beside the CI run).
+After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its
 four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit

@@ -122,7 +122,7 @@ delays. The tables below and in the Layout section use the layout's 2.0 ns.
 | kal_top (`make synth`) | 762,570 | +0.76 ns |
 
 Six units timed again at full size with the present `syn/constraint.sdc` (`make synth-unit TOP=<unit>`). kal_sort's
-worst hold path runs from a port straight into a flop, which the layout's hold repair fixes:
+worst hold path runs from a port straight into a flop and is left to the layout's hold repair:
 
 | Unit | Cells | Worst setup slack | Worst hold slack |
 |---|---|---|---|
@@ -243,8 +243,8 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   and ended with 46,611 violations. Stage 1 now registers the metrics beside the picked patterns, so that no flop ends
   both a rank path and a short path from a port, and at the layout size the worst setup slack before placement went
   from +2.79 to +4.15 ns (`make synth-unit TOP=kal_sort PARAMS="L=4"`). The new RTL has not been laid out. It has
-  650 more flops, and the 768 metric flops that the ports drive directly miss hold before repair, so the hold repair
-  is expected to add a delay cell to most of them. kal_llr_in's first run under the present constraints left -0.33 ns of
+  650 more flops, and the ports drive its 768 metric flops directly, so hold repair is expected to add a delay cell to
+  most of them (the worst misses hold by 0.04 ns at the slow corner before clock-tree synthesis). kal_llr_in's first run under the present constraints left -0.33 ns of
   setup slack at the slow corner after global routing (156 hold buffers at clock-tree synthesis), on the CCE-sum scan
   from `u_norm.o_sum_cce` through the read of the bank's sum flop array into `u_norm.sum_r`, 9.9 ns of logic and wire
   behind balanced clocks. The flow's repair left it, so the run was stopped in detailed routing, and the read must
