@@ -45,6 +45,9 @@ PNR_UTILIZATION_kal_dec ?= 14
 PNR_PIN_ARGS_kal_dec ?= -min_distance 1 -min_distance_in_tracks
 # Its clock pin, one track from two data pins, left two Metal2 spacing faults, so it gets a stretch of edge alone
 PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
+# kal_sort has about 0.30 pins per um2 of cell area against kal_leaf's 0.25, and at 40% its first detailed-routing
+# iteration ended with 46,611 violations, so its core is sized for kal_leaf's pin density per um2 of core
+PNR_UTILIZATION_kal_sort ?= 33
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
 export PLACE_PINS_ARGS = $(PNR_PIN_ARGS_$(UNIT))
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(UNIT))
