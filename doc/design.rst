@@ -359,8 +359,9 @@ a few counters:
   stage 3, then leaf q + 1. The last leaf (q = N/4 - 1) issues no op.
 - An op at source stage s takes ceil(2^(s-1)/64) cycles, one 64-element chunk per cycle. At N = 512 the walk has
   264 op cycles.
-- The channel read (``o_chan_rd`` with block indices) and the partial-sum read of a g op are issued one cycle ahead
-  of the op itself, so the op register that drives kal_tree is a flop.
+- The channel read (``o_chan_rd`` with block indices), the partial-sum read of a g op and the op fields
+  (``o_pre_op``) are issued one cycle ahead of the op's valid (``o_op_valid``). kal_tree registers the op fields
+  itself, so its read selects start at a flop of its own rather than at its input ports.
 
 Each leaf is dispatched on its class from the construction tables. The frozen bits and class of the current leaf are
 looked up one cycle after q changes, which is early enough because at least two cycles pass between a change of q
@@ -634,7 +635,8 @@ through the lazy-copy pointers that kal_list keeps. The channel stage is shared 
 ``i_chan_lo`` and ``i_chan_hi`` from the channel buffer, so it is never copied into the rows.
 
 An op issued in cycle t reads its source stage, computes 64 output LLRs per path and loads them into the
-output register at the end of cycle t. The rows are written from the output register in cycle t+1. An op
+output register at the end of cycle t. Its fields arrive on ``i_pre_op`` in cycle t-1 and are registered, so the
+stage decode and the read selects of cycle t start at a flop. The rows are written from the output register in cycle t+1. An op
 at source stage 3 produces the four stage-2 LLRs of a leaf, which leave on ``o_leaf_llr`` in cycle t+1
 together with ``o_leaf_valid``. Ops can issue in every cycle.
 
@@ -713,7 +715,8 @@ cycle t+1 that reads the stage written in cycle t would find stale rows. kal_tre
 - Any op two or more cycles later reads the row, which has been written by then.
 
 Ops issued while ``rst_n`` is low are dropped and raise no ``o_leaf_valid``. A row write pending from the
-cycle before reset still completes.
+cycle before reset still completes. The op register is not reset, so an op can issue in the first cycle after
+reset when its fields were driven in the last cycle of reset.
 
 Interface timing
 ~~~~~~~~~~~~~~~~
@@ -723,7 +726,9 @@ Interface timing
 
    * - Event
      - Cycle
-   * - op issue with ``i_op``, ``i_ptr``, ``i_beta``, channel data
+   * - op fields on ``i_pre_op``
+     - t-1
+   * - op issue with ``i_op_valid``, ``i_ptr``, ``i_beta``, channel data
      - t
    * - output register loaded
      - end of t
@@ -780,13 +785,44 @@ pre-placement figure, and its port paths are about 1 ns better than with the 2.0
 
 The reduced configurations separate the two deep multiplexers. L = 2 keeps the full stage multiplexer
 (stages 3 to 8 with both chunk reads) behind a 2-to-1 crossbar, and LOG_N_MAX = 6 keeps the full 8-to-1
-crossbar behind stages 3 to 5. In every configuration the critical path starts at ``i_op`` and ends at the
-output register: stage decode, the buffer tree of the decoded selects, the stage multiplexer, the crossbar,
-the operand select and the f/g element. At full size it has 33 levels and arrives at 6.3 ns including the
-1.0 ns input delay. The row write from the output register has about 8 ns of slack. The mapped full-size count
+crossbar behind stages 3 to 5. In the RTL of that table the op came straight from kal_dec's op register on
+``i_op``, and in every configuration the critical path started there and ended at the output register: stage
+decode, the buffer tree of the decoded selects, the stage multiplexer, the crossbar, the operand select and the
+f/g element. At full size it had 33 levels and arrived at 6.3 ns including the 1.0 ns input delay. The row write from the output register has about 8 ns of slack. The mapped full-size count
 is well above the 200,000 to 260,000 cells that the architecture estimates for this unit, and buffering
 adds another 56,782. About 36,000 of the mapped cells are flops and 22,000 are the write multiplexers in
 front of them.
+
+Under the 2.0 ns port delays of ``syn/constraint.sdc`` that path lost slack with both L and N, down to
++2.16 ns at full size. kal_tree therefore takes the op fields one cycle ahead on ``i_pre_op`` and registers
+them, so the stage decode and its buffer tree start at a flop. The critical path now starts at ``i_ptr``: the
+pointer multiplexer of the op's stage, the buffer tree of the crossbar selects, the crossbar, the operand
+select and the f/g element. The table gives the worst setup slack at the slow corner with the present
+constraints (``make synth-unit TOP=kal_tree PARAMS="..."``). The full size was not synthesized again after the
+change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Cells
+     - Op on ``i_op``
+     - Op on ``i_pre_op``
+   * - L = 4, LOG_N_MAX = 6 (layout size)
+     - 34,673
+     - +3.40 ns
+     - +3.95 ns
+   * - L = 8, LOG_N_MAX = 6
+     - 73,985
+     - +3.09 ns
+     - +3.79 ns
+   * - L = 2, LOG_N_MAX = 9
+     - 64,969
+     - +3.25 ns
+     - +3.90 ns
+
+The op register loads ``i_pre_op`` with no logic in between, so before clock-tree synthesis it misses hold
+by 0.04 ns and relies on the layout's hold repair.
 
 The commands, from the repository root, with ``LIBERTY`` set to the slow-corner Liberty file of the PDK and
 ``TECH_LEF`` and ``CELL_LEF`` to the technology and standard-cell LEF of the layout flow's platform:
@@ -809,8 +845,9 @@ survivor copies a random parent's vector, and every op sets the writing path's o
 back-to-back dependent ops, leaves issued without a gap, chunks of one node op in random order (so a
 stage-7 or stage-8 read meets the entry written in the previous cycle), g saturation at 127, zero
 magnitudes and -0 inputs, ``beta_zero`` with random partial-sum bits, and a reset in the middle of an
-attempt followed by an op in the first cycle after reset. It runs at L = 8 with N up to 512 and at L = 2
-with N up to 64.
+attempt followed by an op in the first cycle after reset. The op fields of every cycle are driven on
+``i_pre_op`` in the cycle before, and random values in every other cycle. It runs at L = 8 with N up to 512
+and at L = 2 with N up to 64.
 
 Leaf metrics and survivor sort
 ------------------------------

@@ -1059,8 +1059,8 @@ until it is taken out of the table. The cause of each row is written to
 ``build/mutants/results.csv``.
 
 - Row 13 left the table because a later timing fix removed its line, and a
-  second draw with a new seed added rows 31 and 32. Rows 33 to 36 were written
-  by hand for the newest logic, so the table has 35 rows.
+  second draw with a new seed added rows 31 and 32. Rows 33 to 38 were written
+  by hand for the newest logic, so the table has 37 rows.
 - Rows 33 and 34 fault the request multiplexer of kal_cons: the other port's
   ``n_pc_wm`` passes with a build, and the encoder's swap is dropped. Rows 35
   and 36 fault the result writer's turn in kal_jobq: a final low-ring job
@@ -1068,6 +1068,12 @@ until it is taken out of the table. The cause of each row is written to
   turn flag. Row 36 survived every earlier test, because none had both rings
   final at once after a low-ring result, so
   test_jobq.py::jobq_high_result_turn was added for it.
+- Rows 37 and 38 fault the op fields that kal_dec passes to kal_tree one
+  cycle ahead. In row 37 kal_tree forwards its output register when the op
+  reads a stage other than the one just written, and in row 38 kal_dec drives
+  the op fields one cycle late. Run alone (``--ids 37,38``), row 37 was killed
+  by a leaf check of test_tree.py and row 38 by an RTL assertion in
+  test_core.py.
 - Row 29 used to fail jobq_every_mode on a Python unpacking error. The test
   now checks the counts of search jobs, results and UCI encodes first, so the
   row fails there on an assertion.
@@ -1134,7 +1140,11 @@ check fails when ``i_op_valid`` is left X after reset. Before the check in
 reset was added, it passed on the netlist at L=4 and LOG_N_MAX=6 with reset
 never asserted, because the valid register loads ``i_op_valid`` on every edge
 outside reset and the idle op valid clears it one cycle after the release.
-That case has not been run again with the check in reset.
+After the op register moved into kal_tree, the netlist at L=4 and
+LOG_N_MAX=6 passed with the check in reset (``make gls-reset UNIT=kal_tree``
+on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``),
+and so did kal_dec at full size. The full-size kal_tree netlist was not
+checked again.
 
 Results
 ~~~~~~~

@@ -25,8 +25,8 @@ module kal_core
 
   // SCHEDULE
   core_att_t                                                     att;
+  tree_op_t                                                      pre_op;
   logic                                                          op_valid;
-  tree_op_t                                                      op;
   logic                                                          op_wr;
   logic         [    STAGE_W-1:0]                                op_wr_stage;
   logic                                                          beta_rd;
@@ -95,8 +95,8 @@ module kal_core
       .o_chan_rd         (o_chan_rd),
       .o_chan_blk_lo     (o_chan_blk_lo),
       .o_chan_blk_hi     (o_chan_blk_hi),
+      .o_pre_op          (pre_op),
       .o_op_valid        (op_valid),
-      .o_op              (op),
       .i_tree_leaf_valid (tree_leaf_valid),
       .o_eval_frozen_bits(eval_frozen_bits),
       .i_eval_valid      (eval_valid),
@@ -135,8 +135,8 @@ module kal_core
   ) u_tree (
       .clk         (clk),
       .rst_n       (rst_n),
+      .i_pre_op    (pre_op),
       .i_op_valid  (op_valid),
-      .i_op        (op),
       .i_ptr       (ptr),
       .i_beta      (tree_beta),
       .i_chan_lo   (i_chan_lo),

@@ -22,8 +22,8 @@ module kal_dec
     output logic [CHAN_BLOCK_W-1:0] o_chan_blk_lo,
     output logic [CHAN_BLOCK_W-1:0] o_chan_blk_hi,
     // kal_tree
+    output tree_op_t o_pre_op,  // op of the next cycle
     output logic o_op_valid,
-    output tree_op_t o_op,
     input logic i_tree_leaf_valid,
     // kal_leaf and kal_sort
     output logic [LEAF_BITS-1:0] o_eval_frozen_bits,
@@ -621,8 +621,8 @@ module kal_dec
   assign o_idle = (state_r == ST_IDLE);
   assign o_done = done_r;
   assign o_result = result_r;
+  assign o_pre_op = pre_op;
   assign o_op_valid = op_valid_r;
-  assign o_op = op_r;
   assign o_op_wr = op_valid_r;
   assign o_op_wr_stage = op_r.stage - STAGE_W'(1);
   assign o_list_init = init_r;
@@ -692,25 +692,25 @@ module kal_dec
 
   // OP ISSUE
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_op_valid |-> o_op.stage > STAGE_W'(STAGE_LEAF) && o_op.stage <= att_r.log2_n)
-  else $error("op at stage %0d", o_op.stage);
+      o_op_valid |-> op_r.stage > STAGE_W'(STAGE_LEAF) && op_r.stage <= att_r.log2_n)
+  else $error("op at stage %0d", op_r.stage);
 
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.chunk <= last_chunk(o_op.stage))
-  else $error("op chunk %0d beyond stage %0d", o_op.chunk, o_op.stage);
+  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> op_r.chunk <= last_chunk(op_r.stage))
+  else $error("op chunk %0d beyond stage %0d", op_r.chunk, op_r.stage);
 
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> o_op.from_chan == (o_op.stage == att_r.log2_n))
+  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid |-> op_r.from_chan == (op_r.stage == att_r.log2_n))
   else $error("channel flag differs from the root stage");
 
-  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid && o_op.beta_zero |-> o_op.is_g)
+  assert property (@(posedge clk) disable iff (!rst_n) o_op_valid && op_r.beta_zero |-> op_r.is_g)
   else $error("zero partial sums on an f op");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_op_valid && o_leaf_valid |-> o_leaf_frozen && o_op.beta_zero && o_op_wr_stage == o_leaf_store_stage)
+      o_op_valid && o_leaf_valid |-> o_leaf_frozen && op_r.beta_zero && o_op_wr_stage == o_leaf_store_stage)
   else $error("op beside a leaf update other than the g of a frozen leaf");
 
   // LEAF LOOP
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_leaf_beta_r |-> o_op_valid && o_op.is_g && !o_op.beta_zero && o_op.stage == STAGE_LAST_OP)
+      op_leaf_beta_r |-> o_op_valid && op_r.is_g && !op_r.beta_zero && op_r.stage == STAGE_LAST_OP)
   else $error("leaf codewords bypassed into an op other than g at stage 3");
 
   assert property (@(posedge clk) disable iff (!rst_n) leaf_now |-> i_tree_leaf_valid)

@@ -126,7 +126,7 @@ UNITS = {
     "kal_tree": {
         "low_in_reset": [],
         "idle": {},
-        "x_after_reset": ["i_op", "i_ptr", "i_beta", "i_chan_lo", "i_chan_hi"],
+        "x_after_reset": ["i_pre_op", "i_ptr", "i_beta", "i_chan_lo", "i_chan_hi"],
         "controls": ["o_leaf_valid"],
         "neighbour_outputs": [],
     },

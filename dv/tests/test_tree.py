@@ -176,13 +176,17 @@ def chan_blocks(chan, stage, chunk, rng):
 
 
 class Bench:
+    """Drives one cycle per call. An op's fields go to i_pre_op in the cycle before its own, so issue() sets them in
+    the open cycle before it closes that cycle and drives the op's other inputs."""
+
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
         self.paths = int(os.environ.get("TREE_L", L_MAX))
         self.log2_n_max = int(os.environ.get("TREE_LOG_N_MAX", 9))
         self.model = TreeModel(self.paths)
-        self.pending = None
+        self.expect = None  # leaf LLRs due from the op of the open cycle
+        self.release = False  # release reset when the open cycle closes
         self.cycle = 0
         self.leaves = 0
         self.count = {"saturated": 0, "zero": 0, "beta_zero": 0, "forward": 0, "multi_chunk": 0, "b2b_dependent": 0}
@@ -193,63 +197,69 @@ class Bench:
         for _ in range(3):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
-        self.pending = None
+        self.expect = None
         self.model.idle()
 
     def drive_garbage(self):
         rng = self.rng
-        self.dut.i_op.value = rng.randrange(1 << 9)
+        self.dut.i_pre_op.value = rng.randrange(1 << 9)
         self.dut.i_ptr.value = rng.randrange(1 << (L_MAX * ROW_STAGES * PATH_W))
         self.dut.i_beta.value = rng.randrange(1 << (L_MAX * LANES))
         self.dut.i_chan_lo.value = rng.randrange(1 << (LANES * LLR_W))
         self.dut.i_chan_hi.value = rng.randrange(1 << (LANES * LLR_W))
 
-    async def step(self, expect_leaf):
-        """Close one cycle and check the leaf output of the op driven in it."""
+    async def close(self):
+        """Close the open cycle and check the leaf output of its op."""
         await RisingEdge(self.dut.clk)
         await ReadOnly()
         valid = int(self.dut.o_leaf_valid.value)
-        assert valid == (expect_leaf is not None), f"cycle {self.cycle}: o_leaf_valid {valid}"
-        if expect_leaf is not None:
+        expect = self.expect
+        assert valid == (expect is not None), f"cycle {self.cycle}: o_leaf_valid {valid}"
+        if expect is not None:
             word = self.dut.o_leaf_llr.value.to_unsigned()
             for path in range(L_MAX):
                 for i in range(LEAF_BITS):
                     got = (word >> ((path * LEAF_BITS + i) * LLR_W)) & 0xFF
-                    want = expect_leaf[path][i] if path < self.paths else 0
+                    want = expect[path][i] if path < self.paths else 0
                     assert got == want, (
                         f"leaf {self.leaves} path {path} llr {i}: got {got:#04x} want {want:#04x}"
                     )
             self.leaves += 1
+        self.expect = None
         self.cycle += 1
         await FallingEdge(self.dut.clk)
+        if self.release:
+            self.dut.rst_n.value = 1
+            self.release = False
 
     async def idle(self, cycles):
         for _ in range(cycles):
+            await self.close()
             self.dut.i_op_valid.value = 0
             self.drive_garbage()
             self.model.idle()
-            await self.step(None)
 
     async def issue(self, is_g, stage, chunk):
         rng, model = self.rng, self.model
         from_chan = int(stage == model.log2_n)
         beta_zero = int(rng.random() < 0.2)
+        self.dut.i_pre_op.value = pack_op(is_g, beta_zero, from_chan, stage, chunk)
+        await self.close()
+
         beta = [rng.randrange(1 << LANES) for _ in range(L_MAX)]
+        self.drive_garbage()
         self.dut.i_op_valid.value = 1
-        self.dut.i_op.value = pack_op(is_g, beta_zero, from_chan, stage, chunk)
         self.dut.i_ptr.value = pack_ptr(model.ptr, self.paths, rng)
         self.dut.i_beta.value = pack(beta, LANES)
         if from_chan:
             low, high = chan_blocks(model.chan, stage, chunk, rng)
             self.dut.i_chan_lo.value = pack(low, LLR_W)
             self.dut.i_chan_hi.value = pack(high, LLR_W)
-        else:
-            self.dut.i_chan_lo.value = rng.randrange(1 << (LANES * LLR_W))
-            self.dut.i_chan_hi.value = rng.randrange(1 << (LANES * LLR_W))
 
         results, forwarded = model.op(is_g, beta_zero, stage, chunk, beta)
         self.count_op(is_g, beta_zero, stage, results, forwarded)
-        await self.step([row[:LEAF_BITS] for row in results] if stage == 3 else None)
+        if stage == 3:
+            self.expect = [row[:LEAF_BITS] for row in results]
 
     def count_op(self, is_g, beta_zero, stage, results, forwarded):
         flat = [v for row in results for v in row]
@@ -301,6 +311,7 @@ async def schedule_every_n(dut):
     for log2_n in range(LOG_N_MIN, bench.log2_n_max + 1):
         for _ in range(2):
             await bench.attempt(log2_n, max_gap=3)
+    await bench.idle(1)
     bench.check_counts("forward", "b2b_dependent", "beta_zero", "zero", "saturated")
 
 
@@ -310,6 +321,7 @@ async def back_to_back(dut):
     bench = await start(dut, 2)
     for log2_n in range(LOG_N_MIN, bench.log2_n_max + 1):
         await bench.attempt(log2_n, leaf_gap=(0, 0))
+    await bench.idle(1)
     bench.check_counts("b2b_dependent")
 
 
@@ -321,6 +333,7 @@ async def multi_chunk_order(dut):
     for log2_n in (8, 9, 9, 8, 9):
         if log2_n <= bench.log2_n_max:
             await bench.attempt(log2_n, shuffle_chunks=True, leaf_gap=(0, 1))
+    await bench.idle(1)
     bench.check_counts("multi_chunk", "forward")
 
 
@@ -331,6 +344,7 @@ async def saturation_and_zero(dut):
     for log2_n in (LOG_N_MIN, bench.log2_n_max):
         await bench.attempt(log2_n, profile="large")
         await bench.attempt(log2_n, profile="small")
+    await bench.idle(1)
     bench.check_counts("saturated", "zero")
 
 
@@ -345,15 +359,18 @@ async def reset_mid_traffic(dut):
     for is_g, stage, chunk in ops[: len(ops) // 3]:
         await bench.issue(is_g, stage, chunk)
 
-    # Ops driven during reset are dropped and raise no leaf
+    # Ops driven during reset are dropped and raise no leaf. The fields of the first op after reset are driven in the
+    # last cycle of reset.
+    await bench.idle(1)
     dut.rst_n.value = 0
     for is_g, stage, chunk in ops[:4]:
+        await bench.close()
         dut.i_op_valid.value = 1
-        dut.i_op.value = pack_op(is_g, 0, int(stage == log2_n), stage, chunk)
-        await bench.step(None)
-    dut.rst_n.value = 1
+        dut.i_pre_op.value = pack_op(is_g, 0, int(stage == log2_n), stage, chunk)
+    bench.release = True
     model.idle()
     await bench.attempt(log2_n)
+    await bench.idle(1)
     assert bench.leaves > 0
 
 

@@ -176,7 +176,7 @@ circuit with fewer paths, entries or code positions:
 
 | Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
 |---|---|---|---|
-| kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 311,204 |
+| kal_tree | L=4, LOG_N_MAX=6 | 34,673 | 311,204 |
 | kal_sort | L=4 | 18,791 | 59,741 |
 | kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
@@ -192,7 +192,7 @@ were referenced to a flop clock pin, which changes no setup figure before clock-
 
 | Unit | Size | Cells | Flops | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
-| kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 2,823 | +3.40 ns | `i_op` to the stage-4 write data of row 2, 18 levels |
+| kal_tree | L=4, LOG_N_MAX=6 | 34,673 | 2,832 | +3.95 ns | `i_ptr` to the output register, 16 levels |
 | kal_list | L=4, LOG_N_MAX=8 | 33,471 | 2,955 | +2.69 ns | `i_frozen_metric` to `o_trace`, 25 levels |
 | kal_srch | ATTEMPTS=12 | 29,107 | 4,848 | +1.63 ns | hit weight multiply, `new_e_r` to `best_weight_r`, 37 levels |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 5,701 | +5.39 ns | channel buffer block to block, 17 levels |
@@ -208,11 +208,11 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 | kal_regs | full | 5,964 | 83,274 | +3.359 / +0.347 ns | +5.559 / +0.078 ns | 0 | 0 | 0 | pass |
 | kal_leaf | full | 27,937 | 343,196 | +1.425 / +0.259 ns | +5.480 / +0.053 ns | 0 | 0 | 0 | pass |
 
-kal_dec's RTL has changed since its run only in assertions and comments, which synthesis does not read. kal_jobq
-passed with 39,905 cells (slow +1.068 / +0.287 ns, fast +5.216 / +0.079 ns, no DRC, unrouted net or antenna
-violation) on its RTL before the deadline and bank-lock fixes, so that run no longer counts and the unit must be laid
-out again. kal_sort and kal_llr_in have had one run each under the present constraints, with setup misses after
-global routing and no final result (Known issues).
+kal_dec passed on its RTL before it gave kal_tree the op fields one cycle ahead (`o_pre_op` in place of `o_op`), so that
+run no longer counts and the unit must be laid out again. kal_jobq passed with 39,905 cells (slow +1.068 / +0.287 ns,
+fast +5.216 / +0.079 ns, no DRC, unrouted net or antenna violation) on its RTL before the deadline and bank-lock fixes,
+so that run no longer counts and the unit must be laid out again. kal_sort and kal_llr_in have had one run each under
+the present constraints, with setup misses after global routing and no final result (Known issues).
 
 kal_dec's detailed routing reached 0 violations in 14 iterations from 5,271, and two antenna repair rounds removed
 the 7 antenna violations it left. kal_jobq's reached 0 from 20,164, and one round removed its 10. The two ran side by
@@ -230,9 +230,10 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
 
 ## Known issues
 
-- Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs,
-  kal_dec and kal_leaf pass. kal_jobq passed before its deadline and bank-lock fixes and must be laid out again, and
-  kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have not been laid out (Layout section).
+- Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs and
+  kal_leaf pass. kal_dec passed before its op output moved one cycle ahead, and kal_jobq before its deadline and
+  bank-lock fixes, so both must be laid out again, and kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have
+  not been laid out (Layout section).
   kal_sort's first run under the present constraints left -0.018 ns of setup slack after global routing, on the path
   from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay cell that it shares
   with a short path to the same flop. That run had no result yet: its first detailed-routing iteration took about
