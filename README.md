@@ -179,7 +179,7 @@ circuit with fewer paths, entries or code positions:
 
 | Unit | Size laid out | Cells at that size (`synth-unit`) | Full size |
 |---|---|---|---|
-| kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 311,204 |
+| kal_tree | L=4, LOG_N_MAX=6 | 34,673 | 311,204 |
 | kal_sort | L=4 | 19,608 | 60,969 |
 | kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
@@ -190,12 +190,12 @@ circuit with fewer paths, entries or code positions:
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
 Timing at the layout sizes, with the port delays and uncertainty of the layout SDC, at the slow corner before placement
-and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). Except for kal_sort's, these runs came
-before the port delays were referenced to a flop clock pin, which changes no setup figure before clock-tree synthesis:
+and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). The kal_srch and kal_rrec runs came before the port delays were
+referenced to a flop clock pin, which changes no setup figure before clock-tree synthesis:
 
 | Unit | Size | Cells | Flops | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
-| kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 2,823 | +3.40 ns | `i_op` to the stage-4 write data of row 2, 18 levels |
+| kal_tree | L=4, LOG_N_MAX=6 | 34,673 | 2,832 | +3.95 ns | `i_ptr` to the output register, 16 levels |
 | kal_sort | L=4 | 19,608 | 1,079 | +4.15 ns | `i_ext_metric` to the picks of path 3, 17 levels |
 | kal_list | L=4, LOG_N_MAX=8 | 33,471 | 2,955 | +2.69 ns | `i_frozen_metric` to `o_trace`, 25 levels |
 | kal_srch | ATTEMPTS=12 | 29,107 | 4,848 | +1.63 ns | hit weight multiply, `new_e_r` to `best_weight_r`, 37 levels |
