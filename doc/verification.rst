@@ -1252,12 +1252,14 @@ the bank changes of kal_llr_in and the control resets in kal_llr_norm,
 kal_enc_crc and kal_rrec. The kal_llr_in and kal_rrec netlists were made once
 more after the bank-lock fix in kal_llr_bank and the resets of the request
 parameters in kal_llr_norm and kal_rrec, and every row below that names
-kal_rrec comes from those netlists. The kal_llr_in row comes from the netlist
-made after the two-stage CCE-sum read and the beat register in kal_llr_norm. The runs of kal_jobq,
-kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree
-shared the machine with two layout runs, and their wall times do not include
-synthesis. Peak memory is the largest resident set of one process, as GNU time
-reports it, so two compile jobs together can take more.
+kal_rrec comes from those netlists. The kal_llr_in rows come from the netlist
+made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
+and the kal_cons rows from the netlist made after its reliability walk was
+changed to count down the ranks left. The runs of kal_jobq, kal_llr_in,
+kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree shared the
+machine with two layout runs, and their wall times do not include synthesis.
+Peak memory is the largest resident set of one process, as GNU time reports
+it, so two compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1288,9 +1290,9 @@ reports it, so two compile jobs together can take more.
      - 6 min 45 s
      - 1.0 GB
    * - kal_cons
-     - 89,267
+     - 87,950
      - pass
-     - 4 min 1 s
+     - 1 min 17 s
      - 1.0 GB
    * - kal_rrec
      - 61,054
@@ -1318,15 +1320,16 @@ In every ``make gls-top`` group below that passed, the PDCCH job ended its
 four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
 exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
 in the earlier runs. The build takes almost all of the time, and the
-simulation itself takes about 2 s. Every group except kal_regs after its
-strobe fix and kal_rrec was built with two compile jobs (``GLS_JOBS=2``).
-The kal_llr_in netlist made after the two-stage CCE-sum read passed alone
-(``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB, also after
-3,321 cycles. The group row below that names it ran on the earlier netlist.
-The first group, kal_list with kal_rrec, and kal_rrec alone were built with
-the generated functions split at 5,000 statements
-(``--output-split-cfuncs``), and the other groups were built before that
-setting.
+simulation itself takes 1 to 2 s. Every group except kal_rrec was built
+with two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in
+netlist made after the two-stage CCE-sum read also passed alone
+(``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The
+generated functions were split at 5,000 statements (``--output-split-cfuncs``)
+in the groups with kal_regs, kal_cons and kal_list and in kal_rrec alone, and
+the other groups were built before that setting. The rows of the kal_regs and
+kal_cons groups are timed from the start of the Verilator build, because those
+runs first made their netlists (1 min 18 s and 2 min 37 s), and their peak
+memory is taken over the whole run, synthesis included.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1337,12 +1340,8 @@ setting.
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 6 min 47 s
-     - 3.1 GB
-   * - kal_regs, after its strobe fix
-     - pass
-     - 3 min 8 s
-     - 0.7 GB
+     - 3 min 9 s
+     - 1.0 GB
    * - kal_leaf, kal_enc
      - pass
      - 10 min 56 s
@@ -1361,7 +1360,7 @@ setting.
      - 3.1 GB
    * - kal_cons, kal_srch
      - pass
-     - 20 min 9 s
+     - 6 min 43 s
      - 2.7 GB
    * - kal_tree
      - pass
