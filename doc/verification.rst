@@ -1256,10 +1256,11 @@ kal_rrec comes from those netlists. The kal_llr_in rows come from the netlist
 made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
 and the kal_cons rows from the netlist made after its reliability walk was
 changed to count down the ranks left. The runs of kal_jobq, kal_llr_in,
-kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree shared the
-machine with two layout runs, and their wall times do not include synthesis.
-Peak memory is the largest resident set of one process, as GNU time reports
-it, so two compile jobs together can take more.
+kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree and the group
+runs of kal_regs and kal_sort shared the machine with two layout runs, and
+their wall times do not include synthesis. Peak memory is the largest
+resident set of one process, as GNU time reports it, so two compile jobs
+together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1325,11 +1326,14 @@ with two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in
 netlist made after the two-stage CCE-sum read also passed alone
 (``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The
 generated functions were split at 5,000 statements (``--output-split-cfuncs``)
-in the groups with kal_regs, kal_cons and kal_list and in kal_rrec alone, and
-the other groups were built before that setting. The rows of the kal_regs and
-kal_cons groups are timed from the start of the Verilator build, because those
-runs first made their netlists (1 min 18 s and 2 min 37 s), and their peak
-memory is taken over the whole run, synthesis included.
+in every group of the table except kal_leaf with kal_enc, which came before that
+setting. The rows of the kal_regs, kal_cons, kal_sort and kal_tree groups are
+timed from the start of the Verilator build, because those runs first made
+their netlists (1 min 18 s, 2 min 37 s, 2 min 19 s and 13 min 12 s), and
+their peak memory is taken over the whole run, synthesis included. In the
+kal_tree run the available memory of the machine, sampled every 3 s, fell by
+about 7 GB during synthesis and by at most 4.5 GB during the Verilator build,
+so its 5.2 GB peak most likely comes from synthesis.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1348,8 +1352,8 @@ memory is taken over the whole run, synthesis included.
      - 1.4 GB
    * - kal_sort
      - pass
-     - 51 min, beside three layouts
-     - 1.6 GB
+     - 2 min 39 s
+     - 1.2 GB
    * - kal_list, kal_rrec
      - pass
      - 12 min 19 s
@@ -1364,7 +1368,7 @@ memory is taken over the whole run, synthesis included.
      - 2.7 GB
    * - kal_tree
      - pass
-     - 32 min 26 s
+     - 12 min 17 s
      - 5.2 GB
 
 Without the split, kal_list with kal_rrec peaked at 9.3 GB in one compiler on
