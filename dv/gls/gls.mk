@@ -30,7 +30,9 @@ gls-tools:
 	  test -f $$file || { echo "gls: $$file is missing"; exit 1; }; \
 	done
 
-# A unit netlist is made again when a file of the unit's list changes.
+# A unit netlist is made again when a file of the unit's list changes. It is kept after a gls-top run, which would
+# otherwise delete it as an intermediate of the flat netlist.
+.PRECIOUS: $(SYNTH_UNIT_DIR)/%.v
 unit_sources = $(shell cat rtl/$(1).f)
 .SECONDEXPANSION:
 $(SYNTH_UNIT_DIR)/%.v: rtl/%.f $$(call unit_sources,$$*) syn/synth_unit.tcl
