@@ -977,9 +977,12 @@ The active mask is ``i_surv_valid``, so the list holds exactly min(L, valid exte
 thermometer from path 0.
 
 An all-frozen leaf keeps the path order. Each active path takes its pattern-0 metric from
-``i_frozen_metric``, and the minimum over the active paths is subtracted. We find that minimum with one level
-of pairwise compares and a one-hot select rather than a compare tree, which keeps the frozen-leaf path to
-about one comparator, one select and one subtract. Inactive paths get metric 0.
+``i_frozen_metric``, and the minimum over the active paths is subtracted. Inactive paths get metric 0.
+We find that minimum as a one-hot vector from one level of pairwise compares rather than a compare tree.
+Every pairwise difference and the sum of the offset with every metric are formed beside the compares, and
+the one-hot minimum only selects among them in the last AND-OR before ``pm_r`` and ``offset_r``. The
+frozen-leaf path is therefore one comparator, the AND of the compares and one select. A metric only reaches
+the low 12 bits of the offset, so the upper 8 bits take the carry from an increment of the registered offset.
 
 The information bits of a leaf are its unfrozen u bits in decoding order. Slot s is the s-th of them, and
 every path takes the same slots, so the slot positions come from ``i_leaf_frozen_bits`` alone.

@@ -100,13 +100,14 @@ module kal_list
   end
 
   // FROZEN LEAF MINIMUM
-  // Pairwise compares in one level, then a one-hot select, to keep the frozen path short.
-  logic [L_MAX-1:0] frozen_is_min;
-  logic [ PM_W-1:0] frozen_min;
+  // Pairwise compares in one level give a one-hot minimum. Every difference and every offset sum is formed beside
+  // them, so the minimum only selects and is ORed into the next state last.
+  logic [L_MAX-1:0]                      frozen_is_min;
+  logic                                  frozen_none;  // no active path
+  logic [L_MAX-1:0][L_MAX-1:0][PM_W-1:0] frozen_diff;  // metric r - metric i
 
   always_comb begin
     frozen_is_min = '0;
-    frozen_min    = '0;
     for (int i = 0; i < L; i++) begin
       frozen_is_min[i] = active_r[i];
       for (int j = 0; j < L; j++) begin
@@ -114,17 +115,66 @@ module kal_list
         if (j > i && active_r[j] && i_frozen_metric[j] < i_frozen_metric[i]) frozen_is_min[i] = 1'b0;
       end
     end
-    for (int i = 0; i < L; i++) begin
-      if (frozen_is_min[i]) frozen_min |= i_frozen_metric[i];
+    frozen_none = (active_r[L-1:0] == '0);
+
+    frozen_diff = '0;
+    for (int r = 0; r < L; r++) begin
+      for (int i = 0; i < L; i++) begin
+        if (i != r) frozen_diff[r][i] = i_frozen_metric[r] - i_frozen_metric[i];
+      end
     end
   end
 
-  // SURVIVOR APPLICATION
-  logic [  PM_W-1:0] leaf_min;
-  logic [OFFSET_W:0] offset_sum;
+  // OFFSET SUMS
+  // A metric reaches only the low PM_W bits, so the upper bits take the carry through an increment of offset_r alone.
+  localparam int unsigned HIGH_W = OFFSET_W - PM_W;
 
-  assign leaf_min   = i_leaf_frozen ? frozen_min : (i_surv_valid[0] ? i_surv_metric[0] : '0);
-  assign offset_sum = {1'b0, offset_r} + (OFFSET_W + 1)'(leaf_min);
+  logic [  HIGH_W-1:0]               offset_high;
+  logic [  HIGH_W-1:0]               offset_high_inc;
+  logic                              offset_high_full;
+  logic [   L_MAX-1:0][      PM_W:0] frozen_low_sum;
+  logic [   L_MAX-1:0][OFFSET_W-1:0] frozen_offset;
+  logic [    PM_W-1:0]               surv_min;
+  logic [      PM_W:0]               surv_low_sum;
+  logic [OFFSET_W-1:0]               surv_offset;
+
+  assign offset_high      = offset_r[OFFSET_W-1:PM_W];
+  assign offset_high_inc  = offset_high + HIGH_W'(1);
+  assign offset_high_full = (offset_high == '1);
+
+  always_comb begin
+    frozen_low_sum = '0;
+    frozen_offset  = '0;
+    for (int i = 0; i < L; i++) begin
+      frozen_low_sum[i] = {1'b0, offset_r[PM_W-1:0]} + {1'b0, i_frozen_metric[i]};
+      if (!frozen_low_sum[i][PM_W]) frozen_offset[i] = {offset_high, frozen_low_sum[i][PM_W-1:0]};
+      else if (offset_high_full) frozen_offset[i] = '1;
+      else frozen_offset[i] = {offset_high_inc, frozen_low_sum[i][PM_W-1:0]};
+    end
+
+    surv_min     = i_surv_valid[0] ? i_surv_metric[0] : '0;
+    surv_low_sum = {1'b0, offset_r[PM_W-1:0]} + {1'b0, surv_min};
+    if (!surv_low_sum[PM_W]) surv_offset = {offset_high, surv_low_sum[PM_W-1:0]};
+    else if (offset_high_full) surv_offset = '1;
+    else surv_offset = {offset_high_inc, surv_low_sum[PM_W-1:0]};
+  end
+
+  // SURVIVOR APPLICATION
+  // The frozen-leaf terms are gated by control alone, so the late one-hot minimum meets them in the final AND-OR.
+  logic                                     frozen_update;
+  logic [L_MAX-1:0][   L_MAX-1:0][PM_W-1:0] frozen_pm_term;
+  logic [L_MAX-1:0][OFFSET_W-1:0]           frozen_offset_term;
+
+  assign frozen_update = !i_init && i_leaf_valid && i_leaf_frozen;
+
+  always_comb begin
+    frozen_offset_term = '0;
+    frozen_pm_term     = '0;
+    for (int i = 0; i < L; i++) begin
+      frozen_offset_term[i] = frozen_update ? frozen_offset[i] : '0;
+      for (int r = 0; r < L; r++) frozen_pm_term[r][i] = (frozen_update && active_r[r]) ? frozen_diff[r][i] : '0;
+    end
+  end
 
   always_comb begin
     ptr_nxt    = ptr_r;
@@ -140,17 +190,17 @@ module kal_list
       offset_nxt    = '0;
     end else begin
       if (i_leaf_valid) begin
-        offset_nxt = offset_sum[OFFSET_W] ? '1 : offset_sum[OFFSET_W-1:0];
+        offset_nxt = i_leaf_frozen ? (frozen_none ? offset_r : '0) : surv_offset;  // frozen sum ORed in below
         for (int r = 0; r < L; r++) begin
           ptr_nxt[r] = leaf_ptr[r];
           if (i_leaf_store_stage >= STAGE_W'(STAGE_LEAF) && i_leaf_store_stage <= STAGE_W'(STAGE_TOP)) begin
             ptr_nxt[r][i_leaf_store_stage-STAGE_W'(STAGE_LEAF)] = PATH_W'(r);
           end
           if (i_leaf_frozen) begin
-            pm_nxt[r] = active_r[r] ? i_frozen_metric[r] - frozen_min : '0;
+            pm_nxt[r] = '0;  // ORed in below
           end else begin
             active_nxt[r] = i_surv_valid[r];
-            pm_nxt[r]     = i_surv_valid[r] ? i_surv_metric[r] - leaf_min : '0;
+            pm_nxt[r]     = i_surv_valid[r] ? i_surv_metric[r] - surv_min : '0;
           end
         end
       end
@@ -158,6 +208,14 @@ module kal_list
       // Tree writes
       if (i_op_wr && i_op_wr_stage >= STAGE_W'(STAGE_LEAF) && i_op_wr_stage <= STAGE_W'(STAGE_TOP)) begin
         for (int l = 0; l < L; l++) ptr_nxt[l][i_op_wr_stage-STAGE_W'(STAGE_LEAF)] = PATH_W'(l);
+      end
+    end
+
+    // Frozen minimum
+    for (int i = 0; i < L; i++) begin
+      if (frozen_is_min[i]) begin
+        offset_nxt |= frozen_offset_term[i];
+        for (int r = 0; r < L; r++) pm_nxt[r] |= frozen_pm_term[r][i];
       end
     end
   end

@@ -131,7 +131,7 @@ worst hold path runs from a port straight into a flop and is left to the layout'
 | kal_cons | 87,950 | +4.18 ns | +0.09 ns |
 | kal_tree | 280,950 | +2.16 ns | +0.07 ns |
 | kal_sort | 60,969 | +3.47 ns | -0.04 ns |
-| kal_list | 79,487 | +2.30 ns | +0.05 ns |
+| kal_list | 81,123 | +3.72 ns | +0.05 ns |
 | kal_srch | 84,250 | +1.68 ns | +0.01 ns |
 
 ## Layout
@@ -181,7 +181,7 @@ circuit with fewer paths, entries or code positions:
 |---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 311,204 |
 | kal_sort | L=4 | 19,608 | 60,969 |
-| kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,471 | 78,647 |
+| kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,924 | 81,123 |
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
 | kal_cons | LOG_N_MAX=7 | 35,376 | 87,950 |
@@ -190,14 +190,15 @@ circuit with fewer paths, entries or code positions:
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
 Timing at the layout sizes, with the port delays and uncertainty of the layout SDC, at the slow corner before placement
-and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). Except for kal_sort's, these runs came
-before the port delays were referenced to a flop clock pin, which changes no setup figure before clock-tree synthesis:
+and after pre-placement buffering (`make synth-unit TOP=<unit> PARAMS="..."`). Except for kal_sort's and kal_list's,
+these runs came before the port delays were referenced to a flop clock pin, which changes no setup figure before
+clock-tree synthesis:
 
 | Unit | Size | Cells | Flops | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | 34,398 | 2,823 | +3.40 ns | `i_op` to the stage-4 write data of row 2, 18 levels |
 | kal_sort | L=4 | 19,608 | 1,079 | +4.15 ns | `i_ext_metric` to the picks of path 3, 17 levels |
-| kal_list | L=4, LOG_N_MAX=8 | 33,471 | 2,955 | +2.69 ns | `i_frozen_metric` to `o_trace`, 25 levels |
+| kal_list | L=4, LOG_N_MAX=8 | 33,924 | 2,955 | +3.73 ns | `i_att` to the RNTI bits of kal_crc's lookahead, 20 levels |
 | kal_srch | ATTEMPTS=12 | 29,107 | 4,848 | +1.63 ns | hit weight multiply, `new_e_r` to `best_weight_r`, 37 levels |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 5,701 | +5.39 ns | channel buffer block to block, 17 levels |
 | kal_cons | LOG_N_MAX=7 | 35,376 | 3,076 | +4.06 ns | `crc_count_r` to the CRC-chain order in the table words, 20 levels |
@@ -254,10 +255,14 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   again before the fix counts. The flops that drive the SRAM macro inputs miss slow-corner hold by 0.60 to 0.74 ns
   before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closed
   in the global routing of both units under the former constraints.
-- kal_list's metric and offset flops (pm_r, offset_r) end both its longest paths, through the frozen-leaf minimum
-  (+2.69 ns at the layout size before placement, `make synth-unit TOP=kal_list PARAMS="L=4 LOG_N_MAX=8"`), and short
-  paths from `i_frozen_metric` and `i_surv_metric`, the mix that cost kal_sort 0.60 ns of setup slack in its layout.
-  The list update must complete in the cycle of its leaf, so the two cannot be split without a cycle more per leaf.
+- kal_list's metric and offset flops (pm_r, offset_r) end both long paths through the frozen-leaf minimum and short
+  paths from `rst_n`, `i_surv_valid`, `i_surv_metric` and `i_frozen_metric`, the mix that cost kal_sort 0.60 ns of
+  setup slack in its layout. The frozen-leaf differences and offset sums are now formed beside the compares, so the
+  one-hot minimum only selects them, and at the layout size before placement the worst slack of these flops went from
+  +2.69 to +3.91 ns (`make synth-unit TOP=kal_list PARAMS="L=4 LOG_N_MAX=8"`). The mix itself remains. Bit 0 of each
+  difference and the survivor valid reach the flops through a few gates, and the compare and select cannot be made
+  that short. The list update must complete in the cycle of its leaf, so the two cannot be split without a cycle
+  more per leaf.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
