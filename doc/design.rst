@@ -1556,6 +1556,9 @@ a column, so the valid lanes form a prefix and the first 16 lanes give up to
 16 outputs. Lane 16 only tells whether the column continues in the next cycle.
 No cycle spans two columns.
 
+The lane flags are registered and counted in the next stage, so the count does
+not follow the lane compares in the walk's cycle.
+
 Each valid lane then maps k to the codeword index. Bit selection gives
 n = (k + N - E) mod N under puncturing and k mod N otherwise, which covers
 repetition and shortening alike. The sub-block interleaver of clause 5.4.1.1
@@ -1613,7 +1616,10 @@ code length it encodes. It sizes the u register and the butterfly, the chunk
 select of the mask fetch (2^LOG_N_MAX / 32 chunks) and the 2^LOG_N_MAX-to-1
 codeword select of each of the 16 rate-matching lanes. kal_enc_crc,
 kal_enc_out and the ports of kal_enc keep their size, and an assertion flags a
-job with log2 N above LOG_N_MAX. At LOG_N_MAX = 9 kal_enc has 28,206 cells with
-+2.60 ns of setup slack, again on the step counter of kal_enc_rm
-(``make synth-unit TOP=kal_enc PARAMS="LOG_N_MAX=9"``). A Yosys equivalence
+job with log2 N above LOG_N_MAX. At LOG_N_MAX = 9 kal_enc has 27,860 cells with
++4.06 ns of setup slack, from ``i_uci_start`` into the CRC words of kal_enc_crc
+(``make synth-unit TOP=kal_enc PARAMS="LOG_N_MAX=9"``). Before the lane count
+moved out of the walk's cycle, the step counter of kal_enc_rm had +2.41 ns there,
+and the first layout of kal_enc missed setup on it by 0.04 ns after global
+routing. A Yosys equivalence
 run proved the default build equal to the one without the parameter.

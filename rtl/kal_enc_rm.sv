@@ -48,31 +48,35 @@ module kal_enc_rm
   // COLUMN WALK
   // Lanes cover consecutive rows of one column. Entries past E are the last rows of a column, so the valid
   // lanes form a prefix and the column ends at the first invalid one.
-  logic                              walk_r;
-  logic [    TRI_W-1:0]              column_r;
-  logic [    TRI_W-1:0]              step_r;  // T - row
-  logic [    TRI_W-1:0]              span_r;  // rows left in the column after the first lane
-  logic [  K_IDX_W-1:0]              k_base_r;
-  logic [   RM_LANES:0][K_IDX_W-1:0] k_lane;
-  logic [   RM_LANES:0]              lane_ok;
-  logic [RM_LANE_W-1:0]              lane_count;
-  logic                              walk_last;
+  logic                            walk_r;
+  logic [  TRI_W-1:0]              column_r;
+  logic [  TRI_W-1:0]              step_r;  // T - row
+  logic [  TRI_W-1:0]              span_r;  // rows left in the column after the first lane
+  logic [K_IDX_W-1:0]              k_base_r;
+  logic [ RM_LANES:0][K_IDX_W-1:0] k_lane;
+  logic [ RM_LANES:0]              lane_ok;
+  logic                            walk_last;
 
   always_comb begin
     for (int l = 0; l <= RM_LANES; l++) begin
       k_lane[l]  = k_base_r + lane_offset(step_r, l);
       lane_ok[l] = TRI_W'(l) <= span_r && k_lane[l] < K_IDX_W'(i_e);
     end
-    lane_count = '0;
-    for (int l = 0; l < RM_LANES; l++) lane_count = lane_count + RM_LANE_W'(lane_ok[l]);
     walk_last = !lane_ok[RM_LANES] && column_r + 1'b1 == side;
   end
 
   // STAGE 1 COLUMN ENTRIES
+  // The lane flags are registered and counted in stage 2, to keep the count out of the walk's compare cycle.
   logic                              s1_valid_r;
   logic                              s1_last_r;
-  logic [RM_LANE_W-1:0]              s1_count_r;
+  logic [ RM_LANES-1:0]              s1_ok_r;
   logic [ RM_LANES-1:0][K_IDX_W-1:0] s1_k_r;
+  logic [RM_LANE_W-1:0]              s1_count;
+
+  always_comb begin
+    s1_count = '0;
+    for (int l = 0; l < RM_LANES; l++) s1_count = s1_count + RM_LANE_W'(s1_ok_r[l]);
+  end
 
   // STAGE 2 CODEWORD INDICES
   localparam int unsigned BLOCK_W = SUBBLOCK_W;
@@ -222,13 +226,13 @@ module kal_enc_rm
   // DATAPATH
   always_ff @(posedge clk) begin
     if (walk_r) begin
-      s1_k_r     <= k_lane[RM_LANES-1:0];
-      s1_count_r <= lane_count;
-      s1_last_r  <= walk_last;
+      s1_k_r    <= k_lane[RM_LANES-1:0];
+      s1_ok_r   <= lane_ok[RM_LANES-1:0];
+      s1_last_r <= walk_last;
     end
     if (s1_valid_r) begin
       s2_index_r <= x_index;
-      s2_count_r <= s1_count_r;
+      s2_count_r <= s1_count;
       s2_last_r  <= s1_last_r;
     end
     if (s2_valid_r) begin
