@@ -185,7 +185,7 @@ circuit with fewer paths, entries or code positions:
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
 | kal_cons | LOG_N_MAX=7 | 35,376 | 87,950 |
-| kal_enc | LOG_N_MAX=9 | 28,206 | 44,416 |
+| kal_enc | LOG_N_MAX=9 | 27,860 | 44,416 |
 
 kal_regs, kal_jobq, kal_llr_in, kal_dec and kal_leaf are laid out at full size.
 
