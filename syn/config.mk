@@ -57,7 +57,10 @@ export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KALMIA_HOME)/syn/antenna.tcl
 export CORNERS = slow fast
 # One hold repair margin for every unit, on top of the 0.1 ns hold uncertainty of the SDC
-export HOLD_SLACK_MARGIN = 0.1
+# kal_enc drives an SRAM macro, whose address pins in kal_llr_in lost 0.15 ns of hold slack between the hold repair
+# after global routing and the routed design, where the flow repairs hold no more, so its margin covers that loss
+PNR_HOLD_MARGIN_kal_enc ?= 0.2
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(UNIT)),0.1)
 # The clock tree is kept before hold repair (4_1_pre_repair_hold_setup.odb for make hold-cause), and its latency and
 # skew are reported after it
 export CTS_SNAPSHOTS = 1
