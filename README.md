@@ -152,7 +152,9 @@ ports see the clock as the flops do. Every unit boundary has one hold budget. An
 clock edge (0.1 ns minimum output delay against the 0.1 ns hold uncertainty), and an input is assumed to change no
 earlier than that edge (0 ns minimum input delay), so a path between two units pays its hold guard once, in the
 receiving unit. The maximum port delays are 2.0 ns and the setup uncertainty 0.3 ns. Every unit repairs hold to a
-0.1 ns margin (HOLD_SLACK_MARGIN).
+0.1 ns margin (HOLD_SLACK_MARGIN) except kal_enc, which repairs to 0.2 ns. The flow repairs hold for the last time
+after global routing, and in kal_llr_in two address pins of the SRAM macro lost 0.15 ns of hold slack between that
+repair and the routed design, so kal_enc, the other unit with an SRAM macro, has the larger margin.
 
 `syn/cts_report.tcl` prints the clock insertion delay and skew of each unit after clock-tree synthesis, and
 `make hold-cause UNIT=<unit>` splits the hold endpoints below the margin on the tree before hold repair into those
@@ -162,17 +164,21 @@ short logic makes. At the fast corner:
 | Unit | Insertion delay min / median / max | Endpoints below 0.1 ns | Made by the tree | Made by the logic | Hold buffers |
 |---|---|---|---|---|---|
 | kal_dec | 0.29 / 0.37 / 0.40 ns | 436 | 54 | 382 (372 from input ports) | 442 |
-| kal_jobq | 0.71 / 0.86 / 0.97 ns | 534 | 131 | 403 | 556 |
+| kal_jobq | 0.71 / 0.84 / 1.06 ns | 703 | 304 (53 from input ports) | 399 (201 from input ports) | 802 |
+| kal_llr_in | 0.87 / 0.95 / 1.13 ns | 414 | 34 (22 from input ports) | 380 (103 from input ports) | 427 |
+| kal_srch | 0.65 / 0.80 / 1.09 ns | 550 | 352 (266 from input ports) | 198 (192 from input ports) | 398 |
 | kal_sort | 0.32 / 0.36 / 0.44 ns | 93 | 11 | 82 (5 from input ports) | 109 |
 | kal_leaf | 0.61 / 0.70 / 0.80 ns | 111 | 87 | 24 (24 from input ports) | 95 |
 
-kal_sort's row comes from its former RTL, in which stage 1 also selected the metrics. The logic makes most endpoints
-in kal_dec, kal_jobq and kal_sort, so the clock-tree settings stay at the flow's
-defaults. In kal_leaf the tree makes most of them, but they cost only 95 hold buffers. On kal_jobq's tree the same
-count at the former 0.2 ns margin gives 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that
-feeds its own D input. That margin, and not the tree, gave the 7,887 delay cells of its earlier run. A trial on
-kal_jobq's placement with a clock buffer every 300 um (CTS_BUF_DISTANCE) cut the skew from 0.26 to 0.09 ns and the
-hold buffers from 556 to 438, and it was not taken further because the runs had started with the default tree.
+The hold buffers are those that the flow inserted after clock-tree synthesis and after global routing together.
+kal_dec's row comes from its RTL before the op fields of kal_tree moved a cycle ahead, and kal_sort's from its RTL
+before stage 1 stopped selecting the metrics. The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in and
+kal_sort, so the clock-tree settings stay at the flow's defaults. In kal_leaf and kal_srch the tree makes most of them,
+but they cost only 95 and 398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run the same count
+at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that feeds its
+own D input. That margin, and not the tree, gave the 7,887 delay cells of that run. A trial on the placement of that
+run with a clock buffer every 300 um (CTS_BUF_DISTANCE) cut the skew from 0.26 to 0.09 ns and the hold buffers from 556
+to 438, and it was not taken further because the runs had started with the default tree.
 
 A unit over 40,000 cells at full size is laid out at a reduced size set by its top parameters, which keeps the same
 circuit with fewer paths, entries or code positions:
@@ -208,52 +214,58 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 
 | Unit | Size | Cells | Area (um2) | Slow setup / hold | Fast setup / hold | DRC | Unrouted | Antenna | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| kal_dec | full | 6,831 | 90,774 | +2.425 / +0.122 ns | +5.289 / +0.055 ns | 0 | 0 | 0 | pass |
 | kal_regs | full | 5,964 | 83,274 | +3.359 / +0.347 ns | +5.559 / +0.078 ns | 0 | 0 | 0 | pass |
+| kal_jobq | full | 39,621 | 702,111 | +1.446 / +0.285 ns | +4.454 / +0.085 ns | 0 | 0 | 0 | pass |
+| kal_llr_in | full | 33,575 | 551,735 | +0.609 / +0.034 ns | +4.387 / **-0.043** ns | 0 | 0 | 0 | miss |
+| kal_srch | ATTEMPTS=12 | 41,000 | 597,409 | +0.971 / +0.295 ns | +4.675 / +0.058 ns | 0 | 0 | 0 | pass |
 | kal_leaf | full | 27,937 | 343,196 | +1.425 / +0.259 ns | +5.480 / +0.053 ns | 0 | 0 | 0 | pass |
 
-kal_dec's RTL has changed since its run only in assertions and comments, which synthesis does not read. kal_jobq
-passed with 39,905 cells (slow +1.068 / +0.287 ns, fast +5.216 / +0.079 ns, no DRC, unrouted net or antenna
-violation) on its RTL before the deadline and bank-lock fixes, so that run no longer counts and the unit must be laid
-out again. kal_sort and kal_llr_in have had one run each under the present constraints, with setup misses after
-global routing and no final result (Known issues). kal_sort's run was made on its RTL before the metric select moved
-to stage 2, so the unit must be laid out again.
+kal_llr_in misses fast-corner hold on two address pins of its SRAM macro, by 0.043 ns on `A_ADDR[5]` and 0.01 ns on
+`A_ADDR[8]`, both driven from `u_norm.o_ram_addr` through one buffer. After global routing its worst hold slack was
++0.104 ns and its worst setup slack +0.74 ns, where its first run had -0.33 ns. That was its second run under the
+present constraints, so the miss is listed with these figures (Known issues). kal_jobq's run is its first on its RTL
+after the deadline and bank-lock fixes. Its run before those fixes had also passed (39,905 cells, slow +1.068 /
++0.287 ns, fast +5.216 / +0.079 ns). kal_dec passed (6,831 cells, slow +2.425 / +0.122 ns, fast +5.289 / +0.055 ns)
+on its RTL before it gave kal_tree the op fields one cycle ahead, so that run no longer counts. kal_sort's one run
+under the present constraints was made on its RTL before the metric select moved to stage 2 and had no result
+(Known issues).
 
-kal_dec's detailed routing reached 0 violations in 14 iterations from 5,271, and two antenna repair rounds removed
-the 7 antenna violations it left. kal_jobq's reached 0 from 20,164, and one round removed its 10. The two ran side by
-side with 4 cores each, kal_dec in 2 h 14 min and kal_jobq in 2 h 20 min from synthesis to the final report.
-kal_regs, with its fix for writes without strobe bits, followed in kal_dec's place and took 32 min, with 183 hold
-buffers where its former run needed 993, and 6 detailed-routing iterations from 4,473 violations. kal_leaf's detailed
-routing reached 0 in 5 iterations from 19,197, and one antenna repair round removed its 2. It took 2 h 47 min beside
-kal_sort's run and simulation builds.
+kal_jobq took 1 h 33 min from synthesis to the final report and kal_srch 2 h 0 min, side by side with 4 cores each and
+with simulation and synthesis builds of other work beside them. kal_llr_in took 1 h 30 min beside kal_srch and then
+kal_enc. kal_dec's earlier run reached 0 detailed-routing violations in 14 iterations from 5,271, and two antenna repair
+rounds removed the 7 antenna violations it left. kal_regs took 32 min, with 183 hold buffers where its former run
+needed 993, and 6 detailed-routing iterations from 4,473 violations. kal_leaf's detailed routing reached 0 in 5
+iterations from 19,197, and one antenna repair round removed its 2. It took 2 h 47 min beside kal_sort's run and
+simulation builds.
 
 Earlier runs under the former constraints (port delays against the ideal clock, a 0.2 ns hold margin, and 0.05 ns
 for kal_dec) do not count for sign-off. kal_leaf passed under them (+0.08 / +0.70 ns slow, +4.91 / +0.10 ns
 fast). kal_llr_in, kal_sort and kal_enc got through global routing
 with +0.02, -0.02 and +0.03 ns of setup slack and were stopped in detailed routing or antenna repair. kal_rrec,
-kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
+kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 ## Known issues
 
-- Release 1.0 is not reached, because the layout sign-off is not complete. Under the present constraints kal_regs,
-  kal_dec and kal_leaf pass. kal_jobq passed before its deadline and bank-lock fixes and must be laid out again, and
-  kal_rrec, kal_cons, kal_srch, kal_enc, kal_tree and kal_list have not been laid out (Layout section).
-  kal_sort's first run under the present constraints, on its former RTL, left -0.018 ns of setup slack after global
+- Release 1.0 is not named, because kal_llr_in misses the layout sign-off after its two runs under the present
+  constraints. Its second run misses fast-corner hold by 0.043 ns on an address pin of its SRAM macro (slow +0.609 /
+  +0.034 ns, fast +4.387 / -0.043 ns, no DRC, unrouted net or antenna violation, `make pnr UNIT=kal_llr_in`). Its first
+  run had left -0.33 ns of setup slack after global routing on the CCE-sum read, which is now split into two registered
+  stages. The flow repairs hold for the last time after global routing, where the unit had +0.104 ns. kal_regs,
+  kal_jobq, kal_srch and kal_leaf pass. kal_dec, kal_sort and kal_enc must be laid out on their present RTL, and
+  kal_rrec, kal_cons, kal_tree and kal_list have not been laid out under the present constraints (Layout section).
+- kal_sort's one run under the present constraints, on its former RTL, left -0.018 ns of setup slack after global
   routing, on the path from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay
   cell that it shares with a short path to the same flop. Its first detailed-routing iteration took about 85 minutes
-  and ended with 46,611 violations. Stage 1 now registers the metrics beside the picked patterns, so that no flop ends
-  both a rank path and a short path from a port, and at the layout size the worst setup slack before placement went
-  from +2.79 to +4.15 ns (`make synth-unit TOP=kal_sort PARAMS="L=4"`). The new RTL has not been laid out. It has
-  650 more flops, and the ports drive its 768 metric flops directly, so hold repair is expected to add a delay cell to
-  most of them (the worst misses hold by 0.04 ns at the slow corner before clock-tree synthesis). kal_llr_in's first run under the present constraints left -0.33 ns of
-  setup slack at the slow corner after global routing (156 hold buffers at clock-tree synthesis), on the CCE-sum scan
-  from `u_norm.o_sum_cce` through the read of the bank's sum flop array into `u_norm.sum_r`, 9.9 ns of logic and wire
-  behind balanced clocks. The flow's repair left it, so the run was stopped in detailed routing. The read is now
-  split into two registered stages, with +8.17 and +8.46 ns of synthesis slack where the single stage had +7.08 ns
-  (`make synth-unit TOP=kal_llr_in`). Synthesis does not see the wires that failed, so the unit must be laid out
-  again before the fix counts. The flops that drive the SRAM macro inputs miss slow-corner hold by 0.60 to 0.74 ns
-  before clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closed
-  in the global routing of both units under the former constraints.
+  and ended with 46,611 violations, and the run was cut off with no result. Stage 1 now registers the metrics beside
+  the picked patterns, so that no flop ends both a rank path and a short path from a port, and at the layout size the
+  worst setup slack before placement went from +2.79 to +4.15 ns (`make synth-unit TOP=kal_sort PARAMS="L=4"`). The
+  new RTL has 650 more flops, and the ports drive its 768 metric flops directly, so hold repair is expected to add a
+  delay cell to most of them. Its core is now sized at 33% utilization for routing (`syn/config.mk`).
+- kal_enc's first run under the present constraints, on its RTL before the rate-matching lane count moved a stage
+  later, had -0.039 ns of setup slack after global routing on the step counter of kal_enc_rm into the lane count, and
+  it was stopped in detailed routing because that RTL had changed. The flops that drive the SRAM macro inputs of
+  kal_llr_in and kal_enc miss slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit
+  TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closes.
 - kal_list's metric and offset flops (pm_r, offset_r) end both long paths through the frozen-leaf minimum and short
   paths from `rst_n`, `i_surv_valid`, `i_surv_metric` and `i_frozen_metric`, the mix that cost kal_sort 0.60 ns of
   setup slack in its layout. The frozen-leaf differences and offset sums are now formed beside the compares, so the
