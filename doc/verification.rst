@@ -1271,9 +1271,8 @@ never asserted, because the valid register loads ``i_op_valid`` on every edge
 outside reset and the idle op valid clears it one cycle after the release.
 After the op register moved into kal_tree, the netlist at L=4 and
 LOG_N_MAX=6 passed with the check in reset (``make gls-reset UNIT=kal_tree``
-on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``),
-and so did kal_dec at full size. The full-size kal_tree netlist was not
-checked again.
+on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``).
+The full-size kal_tree netlist was not checked again.
 
 Results
 ~~~~~~~
@@ -1286,11 +1285,17 @@ kal_enc_crc and kal_rrec. The kal_llr_in and kal_rrec netlists were made once
 more after the bank-lock fix in kal_llr_bank and the resets of the request
 parameters in kal_llr_norm and kal_rrec, and every row below that names
 kal_rrec comes from those netlists. The kal_llr_in row comes from the netlist
-made after the two-stage CCE-sum read and the beat register in kal_llr_norm. The runs of kal_jobq,
-kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree
-shared the machine with two layout runs, and their wall times do not include
-synthesis. Peak memory is the largest resident set of one process, as GNU time
-reports it, so two compile jobs together can take more.
+made after the two-stage CCE-sum read and the beat register in kal_llr_norm.
+The rows of kal_sort and kal_dec, and the ``make gls-top`` rows that name
+them, come from netlists made again from the RTL in which kal_sort registers
+the metrics beside its picks in stage 1 and kal_dec drives the tree op one
+cycle ahead on ``o_pre_op``. The netlists of kal_regs, kal_jobq and kal_llr_in
+in the group with kal_dec were made at the same time. The runs of kal_jobq,
+kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list, kal_tree,
+kal_sort and kal_dec shared the machine with two layout runs, and their wall
+times do not include synthesis. Peak memory is the largest resident set of
+one process, as GNU time reports it, so two compile jobs together can take
+more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1335,6 +1340,16 @@ reports it, so two compile jobs together can take more.
      - pass
      - 58 s
      - 1.0 GB
+   * - kal_sort
+     - 60,969
+     - pass
+     - 18 s
+     - 0.7 GB
+   * - kal_dec
+     - 3,023
+     - pass
+     - 2 s
+     - 0.1 GB
    * - kal_tree
      - 280,950
      - pass
@@ -1342,10 +1357,9 @@ reports it, so two compile jobs together can take more.
      - 3.2 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
-runs. Both gate-level runs of kal_sort used its RTL from before the metric
-select moved to stage 2, and they have not been repeated. kal_tree passed
-again with its leaf valid also checked in reset (22 min beside the CI run).
+kal_leaf netlist passed the same check in an earlier run. The kal_tree row
+comes from its RTL before kal_dec gave it the op one cycle ahead, and kal_tree
+passed again with its leaf valid also checked in reset (22 min beside the CI run).
 After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its
@@ -1356,9 +1370,10 @@ simulation itself takes about 2 s. Every group except kal_regs after its
 strobe fix and kal_rrec was built with two compile jobs (``GLS_JOBS=2``).
 The kal_llr_in netlist made after the two-stage CCE-sum read passed alone
 (``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB, also after
-3,321 cycles. The group row below that names it ran on the earlier netlist.
-The first group, kal_list with kal_rrec, and kal_rrec alone were built with
-the generated functions split at 5,000 statements
+3,321 cycles. The group row below that names kal_llr_in comes from
+netlists made after that run. The groups
+kal_list with kal_rrec, kal_rrec alone, kal_sort and the group with kal_dec
+were built with the generated functions split at 5,000 statements
 (``--output-split-cfuncs``), and the other groups were built before that
 setting.
 
@@ -1371,8 +1386,8 @@ setting.
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 6 min 47 s
-     - 3.1 GB
+     - 5 min 26 s
+     - 1.5 GB
    * - kal_regs, after its strobe fix
      - pass
      - 3 min 8 s
@@ -1383,8 +1398,8 @@ setting.
      - 1.4 GB
    * - kal_sort
      - pass
-     - 51 min, beside three layouts
-     - 1.6 GB
+     - 5 min 0 s
+     - 1.4 GB
    * - kal_list, kal_rrec
      - pass
      - 12 min 19 s
