@@ -1271,8 +1271,8 @@ never asserted, because the valid register loads ``i_op_valid`` on every edge
 outside reset and the idle op valid clears it one cycle after the release.
 After the op register moved into kal_tree, the netlist at L=4 and
 LOG_N_MAX=6 passed with the check in reset (``make gls-reset UNIT=kal_tree``
-on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``).
-The full-size kal_tree netlist was not checked again.
+on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``),
+and the full-size netlist of the same RTL passed it too (Results).
 
 Results
 ~~~~~~~
@@ -1286,10 +1286,10 @@ more after the bank-lock fix in kal_llr_bank and the resets of the request
 parameters in kal_llr_norm and kal_rrec, and every row below that names
 kal_rrec comes from those netlists. The kal_llr_in row comes from the netlist
 made after the two-stage CCE-sum read and the beat register in kal_llr_norm.
-The rows of kal_sort and kal_dec, and the ``make gls-top`` rows that name
-them, come from netlists made again from the RTL in which kal_sort registers
-the metrics beside its picks in stage 1 and kal_dec drives the tree op one
-cycle ahead on ``o_pre_op``. The netlists of kal_regs, kal_jobq and kal_llr_in
+The rows of kal_sort, kal_dec and kal_tree, and the ``make gls-top`` rows
+that name them, come from netlists made again from the RTL in which kal_sort
+registers the metrics beside its picks in stage 1 and kal_dec drives the tree
+op one cycle ahead on ``o_pre_op`` into the op register of kal_tree. The netlists of kal_regs, kal_jobq and kal_llr_in
 in the group with kal_dec were made at the same time. The runs of kal_jobq,
 kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list, kal_tree,
 kal_sort and kal_dec shared the machine with two layout runs, and their wall
@@ -1351,16 +1351,13 @@ more.
      - 2 s
      - 0.1 GB
    * - kal_tree
-     - 280,950
+     - 283,881
      - pass
-     - 2 min 55 s
-     - 3.2 GB
+     - 1 min 34 s
+     - 3.3 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-kal_leaf netlist passed the same check in an earlier run. The kal_tree row
-comes from its RTL before kal_dec gave it the op one cycle ahead, and kal_tree
-passed again with its leaf valid also checked in reset (22 min beside the CI run).
-After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
+kal_leaf netlist passed the same check in an earlier run. After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its
 four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
