@@ -1286,16 +1286,16 @@ more after the bank-lock fix in kal_llr_bank and the resets of the request
 parameters in kal_llr_norm and kal_rrec, and every row below that names
 kal_rrec comes from those netlists. The kal_llr_in row comes from the netlist
 made after the two-stage CCE-sum read and the beat register in kal_llr_norm.
-The rows of kal_sort, kal_dec and kal_tree, and the ``make gls-top`` rows
-that name them, come from netlists made again from the RTL in which kal_sort
+The rows of kal_sort, kal_dec and kal_tree, and the ``make gls-top`` rows that
+name them, come from netlists made again from the RTL in which kal_sort
 registers the metrics beside its picks in stage 1 and kal_dec drives the tree
-op one cycle ahead on ``o_pre_op`` into the op register of kal_tree. The netlists of kal_regs, kal_jobq and kal_llr_in
-in the group with kal_dec were made at the same time. The runs of kal_jobq,
-kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list, kal_tree,
-kal_sort and kal_dec shared the machine with two layout runs, and their wall
-times do not include synthesis. Peak memory is the largest resident set of
-one process, as GNU time reports it, so two compile jobs together can take
-more.
+op one cycle ahead on ``o_pre_op`` into the op register of kal_tree. The
+netlists of kal_regs, kal_jobq and kal_llr_in in the group with kal_dec were
+made at the same time. The runs of kal_jobq, kal_llr_in, kal_enc, kal_srch,
+kal_cons, kal_rrec, kal_list, kal_tree, kal_sort and kal_dec shared the
+machine with two layout runs, and their wall times do not include synthesis.
+Peak memory is the largest resident set of one process, as GNU time reports
+it, so two compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1357,22 +1357,24 @@ more.
      - 3.3 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-kal_leaf netlist passed the same check in an earlier run. After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
+kal_leaf netlist passed the same check in an earlier run. After the strobe fix
+the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its
-four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
-exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
-in the earlier runs. The build takes almost all of the time, and the
-simulation itself takes about 2 s. Every group except kal_regs after its
-strobe fix and kal_rrec was built with two compile jobs (``GLS_JOBS=2``).
-The kal_llr_in netlist made after the two-stage CCE-sum read passed alone
+four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact.
+It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the
+earlier runs. The build takes almost all of the time, and the simulation
+itself takes about 2 s. Every group except kal_regs after its strobe fix and
+kal_rrec was built with two compile jobs (``GLS_JOBS=2``). The kal_llr_in
+netlist made after the two-stage CCE-sum read passed alone
 (``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB, also after
-3,321 cycles. The group row below that names kal_llr_in comes from
-netlists made after that run. The groups
-kal_list with kal_rrec, kal_rrec alone, kal_sort and the group with kal_dec
-were built with the generated functions split at 5,000 statements
-(``--output-split-cfuncs``), and the other groups were built before that
-setting.
+3,321 cycles. The group row below that names kal_llr_in comes from netlists
+made after that run. The groups kal_list with kal_rrec, kal_rrec alone,
+kal_sort, kal_tree and the group with kal_dec were built with the generated
+functions split at 5,000 statements (``--output-split-cfuncs``), and the other
+groups were built before that setting. The kal_tree build reached its peak of
+5.8 GB in Verilator itself, and its two compile jobs together stayed below
+1.7 GB (sampled every 3 s).
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1411,8 +1413,8 @@ setting.
      - 2.7 GB
    * - kal_tree
      - pass
-     - 32 min 26 s
-     - 5.2 GB
+     - 15 min 20 s
+     - 5.8 GB
 
 Without the split, kal_list with kal_rrec peaked at 9.3 GB in one compiler on
 the largest generated file (5 MB). The kal_rrec build alone was stopped twice
