@@ -1259,13 +1259,27 @@ models or a netlist is missing.
   seed has its own folder and a failing seed prints its replay command.
 
 The reset check was shown to fail when reset is released before the first
-clock edge and when the neighbour inputs are left X after reset. It takes the
+clock edge and when the neighbour inputs are left X after reset. On the
+netlists with the registered op and metrics, a copy of the test that leaves
+one more input X after reset failed on kal_sort with ``i_valid`` (``o_valid``
+X from the third cycle), on kal_dec with ``i_start`` (all ten checked outputs
+X, three of them from the first cycle) and on kal_tree with ``i_op_valid``
+(``o_leaf_valid`` X from the first cycle). It takes the
 idle values of the neighbour inputs on trust, and the address assertions of
 the macro models are gated by their enable, so an X enable passes them.
 
+The top-level check was shown to fail on two unit netlists changed by hand,
+each run by the pytest command of ``make gls-top`` with
+``KAL_GLS_NETLIST_DIR`` set to the changed copy. With bit 8 of the stage-1
+metric flop of path 0, pattern 0, tied high in kal_sort, a kal_list assertion
+found a survivor out of order. With bit 0 of the chunk on the ``o_pre_op``
+port of kal_dec tied low, the scoreboard found a result record of 96 bytes
+where the model wrote 160.
+
 On kal_tree the only checked output is ``o_leaf_valid``, which must be low
 from the first edge in reset and known after it. On the full-size netlist the
-check fails when ``i_op_valid`` is left X after reset. Before the check in
+check fails when ``i_op_valid`` is left X after reset, as it did again on
+the netlist with the registered op. Before the check in
 reset was added, it passed on the netlist at L=4 and LOG_N_MAX=6 with reset
 never asserted, because the valid register loads ``i_op_valid`` on every edge
 outside reset and the idle op valid clears it one cycle after the release.

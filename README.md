@@ -268,7 +268,8 @@ kal_cons, kal_srch, kal_tree and kal_list have not been laid out.
   memory. For a unit inside the block the checked outputs are its handshakes with other units, such as valids,
   starts, dones and idles, so the check only shows that they are known while the unit is idle after reset.
   test_gls_reset.py counts reset cycles from its own flag rather than from `rst_n`. With the generated functions
-  split, the kal_list and kal_rrec group took 5.6 GB in its two compile jobs.
+  split, the kal_list and kal_rrec group took 5.6 GB in its two compile jobs, and Verilator alone took 5.8 GB on
+  kal_tree (`make gls-top GROUP=kal_tree`).
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
