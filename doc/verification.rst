@@ -1264,9 +1264,9 @@ netlists with the registered op and metrics, a copy of the test that leaves
 one more input X after reset failed on kal_sort with ``i_valid`` (``o_valid``
 X from the third cycle), on kal_dec with ``i_start`` (all ten checked outputs
 X, three of them from the first cycle) and on kal_tree with ``i_op_valid``
-(``o_leaf_valid`` X from the first cycle). It takes the
-idle values of the neighbour inputs on trust, and the address assertions of
-the macro models are gated by their enable, so an X enable passes them.
+(``o_leaf_valid`` X from the first cycle). The check takes the idle values of
+the neighbour inputs on trust, and the address assertions of the macro models
+are gated by their enable, so an X enable passes them.
 
 The top-level check was shown to fail on two unit netlists changed by hand,
 each run by the pytest command of ``make gls-top`` with
@@ -1278,15 +1278,15 @@ where the model wrote 160.
 
 On kal_tree the only checked output is ``o_leaf_valid``, which must be low
 from the first edge in reset and known after it. On the full-size netlist the
-check fails when ``i_op_valid`` is left X after reset, as it did again on
-the netlist with the registered op. Before the check in
-reset was added, it passed on the netlist at L=4 and LOG_N_MAX=6 with reset
-never asserted, because the valid register loads ``i_op_valid`` on every edge
-outside reset and the idle op valid clears it one cycle after the release.
-After the op register moved into kal_tree, the netlist at L=4 and
-LOG_N_MAX=6 passed with the check in reset (``make gls-reset UNIT=kal_tree``
-on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``),
-and the full-size netlist of the same RTL passed it too (Results).
+check fails when ``i_op_valid`` is left X after reset, as it did again on the
+netlist with the registered op. Before the check in reset was added, it passed
+on the netlist at L=4 and LOG_N_MAX=6 with reset never asserted, because the
+valid register loads ``i_op_valid`` on every edge outside reset and the idle
+op valid clears it one cycle after the release. After the op register moved
+into kal_tree, the netlist at L=4 and LOG_N_MAX=6 passed with the check in
+reset (``make gls-reset UNIT=kal_tree`` on the netlist of ``make synth-unit
+TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``), and the full-size netlist of the
+same RTL passed it too (Results).
 
 Results
 ~~~~~~~
