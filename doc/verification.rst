@@ -1268,13 +1268,14 @@ X, three of them from the first cycle) and on kal_tree with ``i_op_valid``
 the neighbour inputs on trust, and the address assertions of the macro models
 are gated by their enable, so an X enable passes them.
 
-The top-level check was shown to fail on two unit netlists changed by hand,
+The top-level check was shown to fail on three unit netlists changed by hand,
 each run by the pytest command of ``make gls-top`` with
 ``KAL_GLS_NETLIST_DIR`` set to the changed copy. With bit 8 of the stage-1
 metric flop of path 0, pattern 0, tied high in kal_sort, a kal_list assertion
 found a survivor out of order. With bit 0 of the chunk on the ``o_pre_op``
-port of kal_dec tied low, the scoreboard found a result record of 96 bytes
-where the model wrote 160.
+port of kal_dec tied low, and with the ``beta_zero`` flop of the op register
+in kal_tree tied low, the scoreboard found a result record of 96 bytes where
+the model wrote 160.
 
 On kal_tree the only checked output is ``o_leaf_valid``, which must be low
 from the first edge in reset and known after it. On the full-size netlist the
