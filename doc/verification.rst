@@ -1259,21 +1259,35 @@ models or a netlist is missing.
   seed has its own folder and a failing seed prints its replay command.
 
 The reset check was shown to fail when reset is released before the first
-clock edge and when the neighbour inputs are left X after reset. It takes the
-idle values of the neighbour inputs on trust, and the address assertions of
-the macro models are gated by their enable, so an X enable passes them.
+clock edge and when the neighbour inputs are left X after reset. On the
+netlists with the registered op and metrics, a copy of the test that leaves
+one more input X after reset failed on kal_sort with ``i_valid`` (``o_valid``
+X from the third cycle), on kal_dec with ``i_start`` (all ten checked outputs
+X, three of them from the first cycle) and on kal_tree with ``i_op_valid``
+(``o_leaf_valid`` X from the first cycle). The check takes the idle values of
+the neighbour inputs on trust, and the address assertions of the macro models
+are gated by their enable, so an X enable passes them.
+
+The top-level check was shown to fail on three unit netlists changed by hand,
+each run by the pytest command of ``make gls-top`` with
+``KAL_GLS_NETLIST_DIR`` set to the changed copy. With bit 8 of the stage-1
+metric flop of path 0, pattern 0, tied high in kal_sort, a kal_list assertion
+found a survivor out of order. With bit 0 of the chunk on the ``o_pre_op``
+port of kal_dec tied low, and with the ``beta_zero`` flop of the op register
+in kal_tree tied low, the scoreboard found a result record of 96 bytes where
+the model wrote 160.
 
 On kal_tree the only checked output is ``o_leaf_valid``, which must be low
 from the first edge in reset and known after it. On the full-size netlist the
-check fails when ``i_op_valid`` is left X after reset. Before the check in
-reset was added, it passed on the netlist at L=4 and LOG_N_MAX=6 with reset
-never asserted, because the valid register loads ``i_op_valid`` on every edge
-outside reset and the idle op valid clears it one cycle after the release.
-After the op register moved into kal_tree, the netlist at L=4 and
-LOG_N_MAX=6 passed with the check in reset (``make gls-reset UNIT=kal_tree``
-on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``),
-and so did kal_dec at full size. The full-size kal_tree netlist was not
-checked again.
+check fails when ``i_op_valid`` is left X after reset, as it did again on the
+netlist with the registered op. Before the check in reset was added, it passed
+on the netlist at L=4 and LOG_N_MAX=6 with reset never asserted, because the
+valid register loads ``i_op_valid`` on every edge outside reset and the idle
+op valid clears it one cycle after the release. After the op register moved
+into kal_tree, the netlist at L=4 and LOG_N_MAX=6 passed with the check in
+reset (``make gls-reset UNIT=kal_tree`` on the netlist of ``make synth-unit
+TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``), and the full-size netlist of the
+same RTL passed it too (Results).
 
 Results
 ~~~~~~~
@@ -1288,12 +1302,16 @@ parameters in kal_llr_norm and kal_rrec, and every row below that names
 kal_rrec comes from those netlists. The kal_llr_in rows come from the netlist
 made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
 and the kal_cons rows from the netlist made after its reliability walk was
-changed to count down the ranks left. The runs of kal_jobq, kal_llr_in,
-kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree and the group
-runs of kal_regs and kal_sort shared the machine with two layout runs, and
-their wall times do not include synthesis. Peak memory is the largest
-resident set of one process, as GNU time reports it, so two compile jobs
-together can take more.
+changed to count down the ranks left. The rows of kal_sort, kal_dec and
+kal_tree, and the ``make gls-top`` rows that name them, come from netlists made
+again from the RTL in which kal_sort registers the metrics beside its picks in
+stage 1 and kal_dec drives the tree op one cycle ahead on ``o_pre_op`` into the
+op register of kal_tree. The netlists of kal_regs, kal_jobq and kal_llr_in in
+the group with kal_dec were made at the same time. The runs of kal_jobq,
+kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list, kal_tree, kal_sort
+and kal_dec shared the machine with two layout runs, and their wall times do not
+include synthesis. Peak memory is the largest resident set of one process, as
+GNU time reports it, so two compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1338,36 +1356,41 @@ together can take more.
      - pass
      - 58 s
      - 1.0 GB
-   * - kal_tree
-     - 280,950
+   * - kal_sort
+     - 60,969
      - pass
-     - 2 min 55 s
-     - 3.2 GB
+     - 18 s
+     - 0.7 GB
+   * - kal_dec
+     - 3,023
+     - pass
+     - 2 s
+     - 0.1 GB
+   * - kal_tree
+     - 283,881
+     - pass
+     - 1 min 34 s
+     - 3.3 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
-runs. Both gate-level runs of kal_sort used its RTL from before the metric
-select moved to stage 2, and they have not been repeated. kal_tree passed
-again with its leaf valid also checked in reset (22 min beside the CI run).
-After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
+kal_leaf netlist passed the same check in an earlier run. After the strobe fix
+the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its
-four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
-exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
-in the earlier runs. The build takes almost all of the time, and the
-simulation itself takes 1 to 2 s. Every group except kal_rrec was built
-with two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in
-netlist made after the two-stage CCE-sum read also passed alone
-(``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The
-generated functions were split at 5,000 statements (``--output-split-cfuncs``)
-in every group of the table except kal_leaf with kal_enc, which came before that
-setting. The rows of the kal_regs, kal_cons, kal_sort and kal_tree groups are
-timed from the start of the Verilator build, because those runs first made
-their netlists (1 min 18 s, 2 min 37 s, 2 min 19 s and 13 min 12 s), and
-their peak memory is taken over the whole run, synthesis included. In the
-kal_tree run the available memory of the machine, sampled every 3 s, fell by
-about 7 GB during synthesis and by at most 4.5 GB during the Verilator build,
-so its 5.2 GB peak most likely comes from synthesis.
+four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact.
+It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the
+earlier runs. The build takes almost all of the time, and the simulation
+itself takes 1 to 2 s. Every group except kal_rrec was built with two compile
+jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after
+the two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``,
+``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The generated functions were split at
+5,000 statements (``--output-split-cfuncs``) in every group of the table except
+kal_leaf with kal_enc, which came before that setting. The kal_cons group row is
+timed from the start of the Verilator build, because that run first made its
+netlists (2 min 37 s), and its peak memory is taken over the whole run,
+synthesis included. The kal_tree build reached its peak of 5.8 GB in Verilator
+itself, and its two compile jobs together stayed below 1.7 GB (sampled every
+3 s).
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1378,16 +1401,16 @@ so its 5.2 GB peak most likely comes from synthesis.
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 3 min 9 s
-     - 1.0 GB
+     - 5 min 26 s
+     - 1.5 GB
    * - kal_leaf, kal_enc
      - pass
      - 10 min 56 s
      - 1.4 GB
    * - kal_sort
      - pass
-     - 2 min 39 s
-     - 1.2 GB
+     - 5 min 0 s
+     - 1.4 GB
    * - kal_list, kal_rrec
      - pass
      - 12 min 19 s
@@ -1402,8 +1425,8 @@ so its 5.2 GB peak most likely comes from synthesis.
      - 2.7 GB
    * - kal_tree
      - pass
-     - 12 min 17 s
-     - 5.2 GB
+     - 15 min 20 s
+     - 5.8 GB
 
 Without the split, kal_list with kal_rrec peaked at 9.3 GB in one compiler on
 the largest generated file (5 MB). The kal_rrec build alone was stopped twice
