@@ -1130,7 +1130,7 @@ RTL modules, so the RTL carries none of them.
    * - enc_out_long_stall
      - the UCI stream stalled for 64 cycles (R6)
 
-The last run merged 84 runs, and every test passed. The two collision runs of
+The last run merged 97 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
 Every file not listed below is at 100 % of both.
 
@@ -1142,6 +1142,13 @@ Every file not listed below is at 100 % of both.
      - Lines
      - Branches
      - Not reached
+   * - kal_cons.sv
+     - 199/200
+     - 100/100
+     - a line of the constant function tables_above_live(). The kal_cons
+       exclusions still named the lines from before count_down() was added,
+       so this run also left out five lines of count_down(). They were
+       corrected after the run.
    * - kal_dec.sv
      - 267/270
      - 116/119
@@ -1151,16 +1158,17 @@ Every file not listed below is at 100 % of both.
      - 110/111
      - job cycle count at its limit
    * - kal_list.sv
-     - 185/186
-     - 70/71
-     - winner absolute metric above 2^20 - 1
+     - 207/210
+     - 78/81
+     - saturation of the survivor offset, a frozen leaf with no active path,
+       winner absolute metric above 2^20 - 1
    * - kal_srch_issue.sv
      - 113/114
      - 77/78
      - a job with an empty candidate list
    * - total
-     - 3277/3283 (99.8 %)
-     - 1320/1326 (99.5 %)
+     - 3332/3341 (99.7 %)
+     - 1335/1343 (99.4 %)
      -
 
 Every cover point above was hit at least once in that run.

@@ -46,8 +46,8 @@ multiply driven net), `formal` and `mutants`, and it fails when any of them fail
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
 On a fresh clone, with the virtual environment and the ccache folder created from scratch, the last `.ci/run` passed
-in 25 min 39 s on an 8-core machine of 24 GiB that was also running one layout (221 pytest nodes in 22 min 33 s,
-`make ci` done after 25 min 8 s). Without other load an earlier version with 180 nodes took 14 min
+in 25 min 12 s on an 8-core machine of 24 GiB that was also running two layouts and gate-level runs (235 pytest
+nodes in 23 min 35 s, one of them skipped, `make ci` done after 24 min 56 s). Without other load an earlier version with 180 nodes took 14 min
 50 s.
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
@@ -86,8 +86,8 @@ Every figure names the make target that measured it. The targets of the requirem
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
-| RTL line and branch coverage, 44 cover points all hit | 99.8% / 99.5% | 90% | `coverage` |
-| Mutants killed (35 rows, one waived as equivalent) | 34 | all but two waived | `mutants` |
+| RTL line and branch coverage, 44 cover points all hit | 99.7% / 99.4% | 90% | `coverage` |
+| Mutants killed (37 rows, one waived as equivalent) | 36 | all but two waived | `mutants` |
 
 The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
 false-detection run draws its near-RNTI attempts from RNTIs that differ from a listed one in the low four bits.
@@ -274,6 +274,9 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   difference and the survivor valid reach the flops through a few gates, and the compare and select cannot be made
   that short. The list update must complete in the cycle of its leaf, so the two cannot be split without a cycle
   more per leaf.
+- Coverage exclusions in `dv/coverage/exclusions.txt` name lines by number, and nothing checks that a range still
+  holds what its reason names. After the count-down function was added to kal_cons, the last coverage run left out five
+  of its lines and counted a line of a constant function. The ranges were corrected by hand after that run.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
