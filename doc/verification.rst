@@ -1132,7 +1132,11 @@ RTL modules, so the RTL carries none of them.
 
 The last run merged 97 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
-Every file not listed below is at 100 % of both.
+The kal_cons exclusions of that run still named the lines from before
+count_down() was added, so they left out five lines of it and counted a line
+of a constant function (199/200 lines, 3332/3341 in all). The figures below
+come from the same merged data checked again by ``dv/coverage/check.py`` with
+the corrected exclusions. Every file not listed below is at 100 % of both.
 
 .. list-table::
    :header-rows: 1
@@ -1142,13 +1146,6 @@ Every file not listed below is at 100 % of both.
      - Lines
      - Branches
      - Not reached
-   * - kal_cons.sv
-     - 199/200
-     - 100/100
-     - a line of the constant function tables_above_live(). The kal_cons
-       exclusions still named the lines from before count_down() was added,
-       so this run also left out five lines of count_down(). They were
-       corrected after the run.
    * - kal_dec.sv
      - 267/270
      - 116/119
@@ -1167,8 +1164,8 @@ Every file not listed below is at 100 % of both.
      - 77/78
      - a job with an empty candidate list
    * - total
-     - 3332/3341 (99.7 %)
-     - 1335/1343 (99.4 %)
+     - 3336/3344 (99.8 %)
+     - 1337/1345 (99.4 %)
      -
 
 Every cover point above was hit at least once in that run.

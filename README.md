@@ -86,7 +86,7 @@ Every figure names the make target that measured it. The targets of the requirem
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
-| RTL line and branch coverage, 44 cover points all hit | 99.7% / 99.4% | 90% | `coverage` |
+| RTL line and branch coverage, 44 cover points all hit | 99.8% / 99.4% | 90% | `coverage` |
 | Mutants killed (37 rows, one waived as equivalent) | 36 | all but two waived | `mutants` |
 
 The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
@@ -276,7 +276,8 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   more per leaf.
 - Coverage exclusions in `dv/coverage/exclusions.txt` name lines by number, and nothing checks that a range still
   holds what its reason names. After the count-down function was added to kal_cons, the last coverage run left out five
-  of its lines and counted a line of a constant function. The ranges were corrected by hand after that run.
+  of its lines and counted a line of a constant function. The ranges were corrected by hand after that run, and the
+same merged data gives 99.8% / 99.4% with them.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
