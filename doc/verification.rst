@@ -1288,7 +1288,9 @@ parameters in kal_llr_norm and kal_rrec, and every row below that names
 kal_rrec comes from those netlists. The kal_llr_in rows come from the netlist
 made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
 and the kal_cons rows from the netlist made after its reliability walk was
-changed to count down the ranks left. The runs of kal_jobq, kal_llr_in,
+changed to count down the ranks left. The kal_enc rows come from the netlist
+made after kal_enc_rm started to register the lane flags and count them a
+stage later. The runs of kal_jobq, kal_llr_in,
 kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree and the group
 runs of kal_regs and kal_sort shared the machine with two layout runs, and
 their wall times do not include synthesis. Peak memory is the largest
@@ -1314,9 +1316,9 @@ together can take more.
      - 7 s
      - 0.3 GB
    * - kal_enc
-     - 44,502
+     - 44,653
      - pass
-     - 1 min 35 s
+     - 24 s
      - 0.5 GB
    * - kal_srch
      - 84,250
@@ -1345,6 +1347,8 @@ together can take more.
      - 3.2 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
+kal_enc run first made its netlist, so the whole run took 1 min 28 s, and its
+peak memory is taken over the whole run, synthesis included. The
 netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
 runs. Both gate-level runs of kal_sort used its RTL from before the metric
 select moved to stage 2, and they have not been repeated. kal_tree passed
