@@ -1359,19 +1359,20 @@ In every ``make gls-top`` group below that passed, the PDCCH job ended its
 four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
 exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
 in the earlier runs. The build takes almost all of the time, and the
-simulation itself takes 1 to 2 s. Every group except kal_rrec was built
+simulation itself takes 2 s or less. Every group except kal_rrec was built
 with two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in
 netlist made after the two-stage CCE-sum read also passed alone
 (``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The
 generated functions were split at 5,000 statements (``--output-split-cfuncs``)
-in every group of the table except kal_leaf with kal_enc, which came before that
-setting. The rows of the kal_regs, kal_cons, kal_sort and kal_tree groups are
+in every group of the table. The rows of the kal_regs, kal_cons, kal_sort and kal_tree groups are
 timed from the start of the Verilator build, because those runs first made
 their netlists (1 min 18 s, 2 min 37 s, 2 min 19 s and 13 min 12 s), and
 their peak memory is taken over the whole run, synthesis included. In the
 kal_tree run the available memory of the machine, sampled every 3 s, fell by
 about 7 GB during synthesis and by at most 4.5 GB during the Verilator build,
-so its 5.2 GB peak most likely comes from synthesis.
+so its 5.2 GB peak most likely comes from synthesis. The kal_leaf and kal_enc
+run first made the kal_leaf netlist and the two flat netlists (33 s), so its
+row is timed and measured in the same way.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1386,8 +1387,8 @@ so its 5.2 GB peak most likely comes from synthesis.
      - 1.0 GB
    * - kal_leaf, kal_enc
      - pass
-     - 10 min 56 s
-     - 1.4 GB
+     - 5 min 11 s
+     - 1.8 GB
    * - kal_sort
      - pass
      - 2 min 39 s
