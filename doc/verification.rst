@@ -1290,8 +1290,9 @@ made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
 and the kal_cons rows from the netlist made after its reliability walk was
 changed to count down the ranks left. The kal_enc rows come from the netlist
 made after kal_enc_rm started to register the lane flags and count them a
-stage later. The runs of kal_jobq, kal_llr_in,
-kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree and the group
+stage later, and the kal_list rows from the netlist made after its frozen-leaf
+differences and offset sums were formed beside the minimum compares. The runs
+of kal_jobq, kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree and the group
 runs of kal_regs and kal_sort shared the machine with two layout runs, and
 their wall times do not include synthesis. Peak memory is the largest
 resident set of one process, as GNU time reports it, so two compile jobs
@@ -1336,9 +1337,9 @@ together can take more.
      - 7 min 37 s
      - 0.8 GB
    * - kal_list
-     - 79,487
+     - 81,123
      - pass
-     - 58 s
+     - 28 s
      - 1.0 GB
    * - kal_tree
      - 280,950
@@ -1347,9 +1348,9 @@ together can take more.
      - 3.2 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-kal_enc run first made its netlist, so the whole run took 1 min 28 s, and its
-peak memory is taken over the whole run, synthesis included. The
-netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
+kal_enc and kal_list runs first made their netlists, so the whole runs took
+1 min 28 s and 3 min 6 s, and their peak memory is taken over the whole run,
+synthesis included. The netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
 runs. Both gate-level runs of kal_sort used its RTL from before the metric
 select moved to stage 2, and they have not been repeated. kal_tree passed
 again with its leaf valid also checked in reset (22 min beside the CI run).
@@ -1371,7 +1372,7 @@ their peak memory is taken over the whole run, synthesis included. In the
 kal_tree run the available memory of the machine, sampled every 3 s, fell by
 about 7 GB during synthesis and by at most 4.5 GB during the Verilator build,
 so its 5.2 GB peak most likely comes from synthesis. The kal_leaf and kal_enc
-run first made the kal_leaf netlist and the two flat netlists (33 s), so its
+run, also beside the two layout runs, first made the kal_leaf netlist and the two flat netlists (33 s), so its
 row is timed and measured in the same way.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
