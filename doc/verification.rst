@@ -1292,7 +1292,8 @@ changed to count down the ranks left. The kal_enc rows come from the netlist
 made after kal_enc_rm started to register the lane flags and count them a
 stage later, and the kal_list rows from the netlist made after its frozen-leaf
 differences and offset sums were formed beside the minimum compares. The runs
-of kal_jobq, kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and kal_tree and the group
+of kal_jobq, kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and
+kal_tree and the group
 runs of kal_regs and kal_sort shared the machine with two layout runs, and
 their wall times do not include synthesis. Peak memory is the largest
 resident set of one process, as GNU time reports it, so two compile jobs
