@@ -1351,7 +1351,8 @@ together can take more.
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The
 kal_enc and kal_list runs first made their netlists, so the whole runs took
 1 min 28 s and 3 min 6 s, and their peak memory is taken over the whole run,
-synthesis included. The netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
+synthesis included. The
+netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
 runs. Both gate-level runs of kal_sort used its RTL from before the metric
 select moved to stage 2, and they have not been repeated. kal_tree passed
 again with its leaf valid also checked in reset (22 min beside the CI run).
@@ -1366,15 +1367,19 @@ with two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in
 netlist made after the two-stage CCE-sum read also passed alone
 (``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The
 generated functions were split at 5,000 statements (``--output-split-cfuncs``)
-in every group of the table. The rows of the kal_regs, kal_cons, kal_sort and kal_tree groups are
+in every group of the table. The rows of the kal_regs, kal_cons, kal_sort and
+kal_tree groups are
 timed from the start of the Verilator build, because those runs first made
 their netlists (1 min 18 s, 2 min 37 s, 2 min 19 s and 13 min 12 s), and
 their peak memory is taken over the whole run, synthesis included. In the
 kal_tree run the available memory of the machine, sampled every 3 s, fell by
 about 7 GB during synthesis and by at most 4.5 GB during the Verilator build,
-so its 5.2 GB peak most likely comes from synthesis. The kal_leaf and kal_enc
-run, also beside the two layout runs, first made the kal_leaf netlist and the two flat netlists (33 s), so its
-row is timed and measured in the same way.
+so its 5.2 GB peak most likely comes from synthesis. The runs of kal_leaf
+with kal_enc and of kal_list with kal_rrec, also beside the two layout runs,
+first made the kal_leaf and kal_rrec netlists with the flat netlists of their
+groups (33 s and 2 min 16 s), so their rows are timed and measured in the same
+way. The reset check was not run again on the kal_leaf and kal_rrec netlists
+made for these two runs.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1397,8 +1402,8 @@ row is timed and measured in the same way.
      - 1.2 GB
    * - kal_list, kal_rrec
      - pass
-     - 12 min 19 s
-     - 3.1 GB
+     - 6 min 55 s
+     - 3.2 GB
    * - kal_rrec
      - pass
      - 15 min 13 s
@@ -1421,7 +1426,11 @@ almost all of it in overload resolution while g++ parsed the body, so a lower
 optimisation level does not help. ``dv/gls/kal_gls.py`` now passes
 ``--output-split-cfuncs 5000`` to every gate-level Verilator build. With it no
 compiler of those builds went above 3.1 GB, and the two compile jobs of the
-kal_list and kal_rrec build together reached 5.6 GB (sampled every 3 s).
+kal_list and kal_rrec build together reached 5.6 GB (sampled every 3 s). In
+the run with the kal_list netlist made after the frozen-leaf change they
+reached 5.5 GB, sampled in the same way, and its largest process reached
+3.2 GB. The Verilator step of that run stayed below 3.0 GB in the samples, so
+that peak was most likely one compiler.
 
 Not run in CI
 -------------
