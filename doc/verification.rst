@@ -1259,45 +1259,62 @@ models or a netlist is missing.
   seed has its own folder and a failing seed prints its replay command.
 
 The reset check was shown to fail when reset is released before the first
-clock edge and when the neighbour inputs are left X after reset. It takes the
-idle values of the neighbour inputs on trust, and the address assertions of
-the macro models are gated by their enable, so an X enable passes them.
+clock edge and when the neighbour inputs are left X after reset. On the
+netlists with the registered op and metrics, a copy of the test that leaves
+one more input X after reset failed on kal_sort with ``i_valid`` (``o_valid``
+X from the third cycle), on kal_dec with ``i_start`` (all ten checked outputs
+X, three of them from the first cycle) and on kal_tree with ``i_op_valid``
+(``o_leaf_valid`` X from the first cycle). The check takes the idle values of
+the neighbour inputs on trust, and the address assertions of the macro models
+are gated by their enable, so an X enable passes them.
+
+The top-level check was shown to fail on three unit netlists changed by hand,
+each run by the pytest command of ``make gls-top`` with
+``KAL_GLS_NETLIST_DIR`` set to the changed copy. With bit 8 of the stage-1
+metric flop of path 0, pattern 0, tied high in kal_sort, a kal_list assertion
+found a survivor out of order. With bit 0 of the chunk on the ``o_pre_op``
+port of kal_dec tied low, and with the ``beta_zero`` flop of the op register
+in kal_tree tied low, the scoreboard found a result record of 96 bytes where
+the model wrote 160.
 
 On kal_tree the only checked output is ``o_leaf_valid``, which must be low
 from the first edge in reset and known after it. On the full-size netlist the
-check fails when ``i_op_valid`` is left X after reset. Before the check in
-reset was added, it passed on the netlist at L=4 and LOG_N_MAX=6 with reset
-never asserted, because the valid register loads ``i_op_valid`` on every edge
-outside reset and the idle op valid clears it one cycle after the release.
-After the op register moved into kal_tree, the netlist at L=4 and
-LOG_N_MAX=6 passed with the check in reset (``make gls-reset UNIT=kal_tree``
-on the netlist of ``make synth-unit TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``),
-and so did kal_dec at full size. The full-size kal_tree netlist was not
-checked again.
+check fails when ``i_op_valid`` is left X after reset, as it did again on the
+netlist with the registered op. Before the check in reset was added, it passed
+on the netlist at L=4 and LOG_N_MAX=6 with reset never asserted, because the
+valid register loads ``i_op_valid`` on every edge outside reset and the idle
+op valid clears it one cycle after the release. After the op register moved
+into kal_tree, the netlist at L=4 and LOG_N_MAX=6 passed with the check in
+reset (``make gls-reset UNIT=kal_tree`` on the netlist of ``make synth-unit
+TOP=kal_tree PARAMS="L=4 LOG_N_MAX=6"``), and the full-size netlist of the
+same RTL passed it too (Results).
 
 Results
 ~~~~~~~
 
-Every netlist was made by ``make synth-unit`` at the unit's default
-parameters. The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were
-made again from the RTL with the job queue's deadline, lock and order fixes,
-the bank changes of kal_llr_in and the control resets in kal_llr_norm,
-kal_enc_crc and kal_rrec. The kal_llr_in and kal_rrec netlists were made once
-more after the bank-lock fix in kal_llr_bank and the resets of the request
-parameters in kal_llr_norm and kal_rrec, and every row below that names
-kal_rrec comes from those netlists. The kal_llr_in rows come from the netlist
-made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
-and the kal_cons rows from the netlist made after its reliability walk was
-changed to count down the ranks left. The kal_enc rows come from the netlist
-made after kal_enc_rm started to register the lane flags and count them a
-stage later, and the kal_list rows from the netlist made after its frozen-leaf
-differences and offset sums were formed beside the minimum compares. The runs
-of kal_jobq, kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list and
-kal_tree and the group
-runs of kal_regs and kal_sort shared the machine with two layout runs, and
-their wall times do not include synthesis. Peak memory is the largest
-resident set of one process, as GNU time reports it, so two compile jobs
-together can take more.
+Every netlist was made by ``make synth-unit`` at the unit's default parameters.
+The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were made again from
+the RTL with the job queue's deadline, lock and order fixes, the bank changes of
+kal_llr_in and the control resets in kal_llr_norm, kal_enc_crc and kal_rrec. The
+kal_llr_in and kal_rrec netlists were made once more after the bank-lock fix in
+kal_llr_bank and the resets of the request parameters in kal_llr_norm and
+kal_rrec, and every row below that names kal_rrec comes from those netlists. The
+kal_llr_in rows come from the netlist made after the two-stage CCE-sum read and
+the beat register in kal_llr_norm, and the kal_cons rows from the netlist made
+after its reliability walk was changed to count down the ranks left. The rows of
+kal_sort, kal_dec and kal_tree, and the ``make gls-top`` rows that name them,
+come from netlists made again from the RTL in which kal_sort registers the
+metrics beside its picks in stage 1 and kal_dec drives the tree op one cycle
+ahead on ``o_pre_op`` into the op register of kal_tree. The netlists of
+kal_regs, kal_jobq and kal_llr_in in the group with kal_dec were made at the
+same time. The kal_enc rows come from the netlist made after kal_enc_rm started
+to register the lane flags and count them a stage later, and the kal_list rows
+from the netlist made after its frozen-leaf differences and offset sums were
+formed beside the minimum compares. The runs of kal_jobq, kal_llr_in, kal_enc,
+kal_srch, kal_cons, kal_rrec, kal_list, kal_tree, kal_sort and kal_dec shared
+the machine with two layout runs, and their wall times do not include synthesis.
+Peak memory is the largest resident set of one process, as GNU time reports it,
+so two compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1342,44 +1359,46 @@ together can take more.
      - pass
      - 28 s
      - 1.0 GB
-   * - kal_tree
-     - 280,950
+   * - kal_sort
+     - 60,969
      - pass
-     - 2 min 55 s
-     - 3.2 GB
+     - 18 s
+     - 0.7 GB
+   * - kal_dec
+     - 3,023
+     - pass
+     - 2 s
+     - 0.1 GB
+   * - kal_tree
+     - 283,881
+     - pass
+     - 1 min 34 s
+     - 3.3 GB
 
-Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-kal_enc and kal_list runs first made their netlists, so the whole runs took
-1 min 28 s and 3 min 6 s, and their peak memory is taken over the whole run,
-synthesis included. The
-netlists of kal_sort, kal_leaf and kal_dec passed the same check in earlier
-runs. Both gate-level runs of kal_sort used its RTL from before the metric
-select moved to stage 2, and they have not been repeated. kal_tree passed
-again with its leaf valid also checked in reset (22 min beside the CI run).
-After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
+Each unit was checked for 8 cycles in reset and 65 cycles after it. The kal_enc
+and kal_list runs first made their netlists, so the whole runs took 1 min 28 s
+and 3 min 6 s, and their peak memory is taken over the whole run, synthesis
+included. The kal_leaf netlist passed the same check in an earlier run. After
+the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
-In every ``make gls-top`` group below that passed, the PDCCH job ended its
-four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit
-exact. It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles
-in the earlier runs. The build takes almost all of the time, and the
-simulation itself takes 2 s or less. Every group except kal_rrec was built
-with two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in
-netlist made after the two-stage CCE-sum read also passed alone
-(``GROUP=kal_llr_in``, ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The
-generated functions were split at 5,000 statements (``--output-split-cfuncs``)
-in every group of the table. The rows of the kal_regs, kal_cons, kal_sort and
-kal_tree groups are
-timed from the start of the Verilator build, because those runs first made
-their netlists (1 min 18 s, 2 min 37 s, 2 min 19 s and 13 min 12 s), and
-their peak memory is taken over the whole run, synthesis included. In the
-kal_tree run the available memory of the machine, sampled every 3 s, fell by
-about 7 GB during synthesis and by at most 4.5 GB during the Verilator build,
-so its 5.2 GB peak most likely comes from synthesis. The runs of kal_leaf
-with kal_enc and of kal_list with kal_rrec, also beside the two layout runs,
-first made the kal_leaf and kal_rrec netlists with the flat netlists of their
-groups (33 s and 2 min 16 s), so their rows are timed and measured in the same
-way. The reset check was not run again on the kal_leaf and kal_rrec netlists
-made for these two runs.
+In every ``make gls-top`` group below that passed, the PDCCH job ended its four
+attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact. It
+took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the earlier
+runs. The build takes almost all of the time, and the simulation itself takes
+2 s or less. Every group except kal_rrec was built with two compile jobs
+(``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after the
+two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``, ``GLS_JOBS=1``)
+in 6 min 44 s at 0.6 GB. The generated functions were split at 5,000 statements
+(``--output-split-cfuncs``) in every group of the table. The kal_cons group row
+is timed from the start of the Verilator build, because that run first made its
+netlists (2 min 37 s), and its peak memory is taken over the whole run,
+synthesis included. The kal_tree build reached its peak of 5.8 GB in Verilator
+itself, and its two compile jobs together stayed below 1.7 GB (sampled every
+3 s). The runs of kal_leaf with kal_enc and of kal_list with kal_rrec, also
+beside the two layout runs, first made the kal_leaf and kal_rrec netlists with
+the flat netlists of their groups (33 s and 2 min 16 s), so their rows are timed
+and measured in the same way as the kal_cons row. The reset check was not run
+again on the kal_leaf and kal_rrec netlists made for these two runs.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1390,16 +1409,16 @@ made for these two runs.
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 3 min 9 s
-     - 1.0 GB
+     - 5 min 26 s
+     - 1.5 GB
    * - kal_leaf, kal_enc
      - pass
      - 5 min 11 s
      - 1.8 GB
    * - kal_sort
      - pass
-     - 2 min 39 s
-     - 1.2 GB
+     - 5 min 0 s
+     - 1.4 GB
    * - kal_list, kal_rrec
      - pass
      - 6 min 55 s
@@ -1414,23 +1433,22 @@ made for these two runs.
      - 2.7 GB
    * - kal_tree
      - pass
-     - 12 min 17 s
-     - 5.2 GB
+     - 15 min 20 s
+     - 5.8 GB
 
 Without the split, kal_list with kal_rrec peaked at 9.3 GB in one compiler on
 the largest generated file (5 MB). The kal_rrec build alone was stopped twice
-above 8 GB to protect the layout runs beside it, the second time in the
-compiler of one 1.4 MB function that holds the sequential logic of the
-kal_rrec netlist. Compiled alone at ``-O0``, that function still took 8.3 GB,
-almost all of it in overload resolution while g++ parsed the body, so a lower
-optimisation level does not help. ``dv/gls/kal_gls.py`` now passes
-``--output-split-cfuncs 5000`` to every gate-level Verilator build. With it no
-compiler of those builds went above 3.1 GB, and the two compile jobs of the
-kal_list and kal_rrec build together reached 5.6 GB (sampled every 3 s). In
-the run with the kal_list netlist made after the frozen-leaf change they
-reached 5.5 GB, sampled in the same way, and its largest process reached
-3.2 GB. The Verilator step of that run stayed below 3.0 GB in the samples, so
-that peak was most likely one compiler.
+above 8 GB to protect the layout runs beside it, the second time in the compiler
+of one 1.4 MB function that holds the sequential logic of the kal_rrec netlist.
+Compiled alone at ``-O0``, that function still took 8.3 GB, almost all of it in
+overload resolution while g++ parsed the body, so a lower optimisation level
+does not help. ``dv/gls/kal_gls.py`` now passes ``--output-split-cfuncs 5000``
+to every gate-level Verilator build. With it no compiler of the builds up to
+then went above 3.1 GB, and the two compile jobs of the kal_list and kal_rrec
+build together reached 5.6 GB (sampled every 3 s). In the run with the kal_list
+netlist made after the frozen-leaf change they reached 5.5 GB, sampled in the
+same way, and its largest process reached 3.2 GB. The Verilator step of that run
+stayed below 3.0 GB in the samples, so that peak was most likely one compiler.
 
 Not run in CI
 -------------
