@@ -1398,7 +1398,13 @@ itself, and its two compile jobs together stayed below 1.7 GB (sampled every
 beside the two layout runs, first made the kal_leaf and kal_rrec netlists with
 the flat netlists of their groups (33 s and 2 min 16 s), so their rows are timed
 and measured in the same way as the kal_cons row. The reset check was not run
-again on the kal_leaf and kal_rrec netlists made for these two runs.
+again on the kal_leaf and kal_rrec netlists made for these two runs. The PDCCH
+job starts no UCI job, so kal_enc stays idle in it, and the registered lane
+flags of kal_enc_rm have not run at gate level. ``make gls-unit UNIT=kal_enc
+TEST=test_enc`` cannot stand in for it, because test_enc drives the kal_enc_tb
+wrapper. On the bare kal_enc netlist all 10 tests failed on the missing
+``i_pay_wr`` port (the pytest command of that target, with two compile jobs,
+15 min 31 s).
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
