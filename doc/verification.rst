@@ -1297,26 +1297,29 @@ same RTL passed it too (Results).
 Results
 ~~~~~~~
 
-Every netlist was made by ``make synth-unit`` at the unit's default
-parameters. The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were
-made again from the RTL with the job queue's deadline, lock and order fixes,
-the bank changes of kal_llr_in and the control resets in kal_llr_norm,
-kal_enc_crc and kal_rrec. The kal_llr_in and kal_rrec netlists were made once
-more after the bank-lock fix in kal_llr_bank and the resets of the request
-parameters in kal_llr_norm and kal_rrec, and every row below that names
-kal_rrec comes from those netlists. The kal_llr_in rows come from the netlist
-made after the two-stage CCE-sum read and the beat register in kal_llr_norm,
-and the kal_cons rows from the netlist made after its reliability walk was
-changed to count down the ranks left. The rows of kal_sort, kal_dec and
-kal_tree, and the ``make gls-top`` rows that name them, come from netlists made
-again from the RTL in which kal_sort registers the metrics beside its picks in
-stage 1 and kal_dec drives the tree op one cycle ahead on ``o_pre_op`` into the
-op register of kal_tree. The netlists of kal_regs, kal_jobq and kal_llr_in in
-the group with kal_dec were made at the same time. The runs of kal_jobq,
-kal_llr_in, kal_enc, kal_srch, kal_cons, kal_rrec, kal_list, kal_tree, kal_sort
-and kal_dec shared the machine with two layout runs, and their wall times do not
-include synthesis. Peak memory is the largest resident set of one process, as
-GNU time reports it, so two compile jobs together can take more.
+Every netlist was made by ``make synth-unit`` at the unit's default parameters.
+The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were made again from
+the RTL with the job queue's deadline, lock and order fixes, the bank changes of
+kal_llr_in and the control resets in kal_llr_norm, kal_enc_crc and kal_rrec. The
+kal_llr_in and kal_rrec netlists were made once more after the bank-lock fix in
+kal_llr_bank and the resets of the request parameters in kal_llr_norm and
+kal_rrec, and every row below that names kal_rrec comes from those netlists. The
+kal_llr_in rows come from the netlist made after the two-stage CCE-sum read and
+the beat register in kal_llr_norm, and the kal_cons rows from the netlist made
+after its reliability walk was changed to count down the ranks left. The rows of
+kal_sort, kal_dec and kal_tree, and the ``make gls-top`` rows that name them,
+come from netlists made again from the RTL in which kal_sort registers the
+metrics beside its picks in stage 1 and kal_dec drives the tree op one cycle
+ahead on ``o_pre_op`` into the op register of kal_tree. The netlists of
+kal_regs, kal_jobq and kal_llr_in in the group with kal_dec were made at the
+same time. The kal_enc rows come from the netlist made after kal_enc_rm started
+to register the lane flags and count them a stage later, and the kal_list rows
+from the netlist made after its frozen-leaf differences and offset sums were
+formed beside the minimum compares. The runs of kal_jobq, kal_llr_in, kal_enc,
+kal_srch, kal_cons, kal_rrec, kal_list, kal_tree, kal_sort and kal_dec shared
+the machine with two layout runs, and their wall times do not include synthesis.
+Peak memory is the largest resident set of one process, as GNU time reports it,
+so two compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1337,9 +1340,9 @@ GNU time reports it, so two compile jobs together can take more.
      - 7 s
      - 0.3 GB
    * - kal_enc
-     - 44,502
+     - 44,653
      - pass
-     - 1 min 35 s
+     - 24 s
      - 0.5 GB
    * - kal_srch
      - 84,250
@@ -1357,9 +1360,9 @@ GNU time reports it, so two compile jobs together can take more.
      - 7 min 37 s
      - 0.8 GB
    * - kal_list
-     - 79,487
+     - 81,123
      - pass
-     - 58 s
+     - 28 s
      - 1.0 GB
    * - kal_sort
      - 60,969
@@ -1377,25 +1380,36 @@ GNU time reports it, so two compile jobs together can take more.
      - 1 min 34 s
      - 3.3 GB
 
-Each unit was checked for 8 cycles in reset and 65 cycles after it. The
-kal_leaf netlist passed the same check in an earlier run. After the strobe fix
-the kal_regs netlist passed again in 13 s and 0.1 GB.
+Each unit was checked for 8 cycles in reset and 65 cycles after it. The kal_enc
+and kal_list runs first made their netlists, so the whole runs took 1 min 28 s
+and 3 min 6 s, and their peak memory is taken over the whole run, synthesis
+included. The kal_leaf netlist passed the same check in an earlier run. After
+the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
-In every ``make gls-top`` group below that passed, the PDCCH job ended its
-four attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact.
-It took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the
-earlier runs. The build takes almost all of the time, and the simulation
-itself takes 1 to 2 s. Every group except kal_rrec was built with two compile
-jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after
-the two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``,
-``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The generated functions were split at
-5,000 statements (``--output-split-cfuncs``) in every group of the table except
-kal_leaf with kal_enc, which came before that setting. The kal_cons group row is
-timed from the start of the Verilator build, because that run first made its
+In every ``make gls-top`` group below that passed, the PDCCH job ended its four
+attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact. It
+took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the earlier
+runs. The build takes almost all of the time, and the simulation itself takes
+2 s or less. Every group except kal_rrec was built with two compile jobs
+(``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after the
+two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``, ``GLS_JOBS=1``)
+in 6 min 44 s at 0.6 GB. The generated functions were split at 5,000 statements
+(``--output-split-cfuncs``) in every group of the table. The kal_cons group row
+is timed from the start of the Verilator build, because that run first made its
 netlists (2 min 37 s), and its peak memory is taken over the whole run,
 synthesis included. The kal_tree build reached its peak of 5.8 GB in Verilator
 itself, and its two compile jobs together stayed below 1.7 GB (sampled every
-3 s).
+3 s). The runs of kal_leaf with kal_enc and of kal_list with kal_rrec, also
+beside the two layout runs, first made the kal_leaf and kal_rrec netlists with
+the flat netlists of their groups (33 s and 2 min 16 s), so their rows are timed
+and measured in the same way as the kal_cons row. The reset check was not run
+again on the kal_leaf and kal_rrec netlists made for these two runs. The PDCCH
+job starts no UCI job, so kal_enc stays idle in it, and the registered lane
+flags of kal_enc_rm have not run at gate level. ``make gls-unit UNIT=kal_enc
+TEST=test_enc`` cannot stand in for it, because test_enc drives the kal_enc_tb
+wrapper. On the bare kal_enc netlist all 10 tests failed on the missing
+``i_pay_wr`` port (the pytest command of that target, with two compile jobs,
+15 min 31 s).
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1410,16 +1424,16 @@ itself, and its two compile jobs together stayed below 1.7 GB (sampled every
      - 1.5 GB
    * - kal_leaf, kal_enc
      - pass
-     - 10 min 56 s
-     - 1.4 GB
+     - 5 min 11 s
+     - 1.8 GB
    * - kal_sort
      - pass
      - 5 min 0 s
      - 1.4 GB
    * - kal_list, kal_rrec
      - pass
-     - 12 min 19 s
-     - 3.1 GB
+     - 6 min 55 s
+     - 3.2 GB
    * - kal_rrec
      - pass
      - 15 min 13 s
@@ -1435,14 +1449,17 @@ itself, and its two compile jobs together stayed below 1.7 GB (sampled every
 
 Without the split, kal_list with kal_rrec peaked at 9.3 GB in one compiler on
 the largest generated file (5 MB). The kal_rrec build alone was stopped twice
-above 8 GB to protect the layout runs beside it, the second time in the
-compiler of one 1.4 MB function that holds the sequential logic of the
-kal_rrec netlist. Compiled alone at ``-O0``, that function still took 8.3 GB,
-almost all of it in overload resolution while g++ parsed the body, so a lower
-optimisation level does not help. ``dv/gls/kal_gls.py`` now passes
-``--output-split-cfuncs 5000`` to every gate-level Verilator build. With it no
-compiler of those builds went above 3.1 GB, and the two compile jobs of the
-kal_list and kal_rrec build together reached 5.6 GB (sampled every 3 s).
+above 8 GB to protect the layout runs beside it, the second time in the compiler
+of one 1.4 MB function that holds the sequential logic of the kal_rrec netlist.
+Compiled alone at ``-O0``, that function still took 8.3 GB, almost all of it in
+overload resolution while g++ parsed the body, so a lower optimisation level
+does not help. ``dv/gls/kal_gls.py`` now passes ``--output-split-cfuncs 5000``
+to every gate-level Verilator build. With it no compiler of the builds up to
+then went above 3.1 GB, and the two compile jobs of the kal_list and kal_rrec
+build together reached 5.6 GB (sampled every 3 s). In the run with the kal_list
+netlist made after the frozen-leaf change they reached 5.5 GB, sampled in the
+same way, and its largest process reached 3.2 GB. The Verilator step of that run
+stayed below 3.0 GB in the samples, so that peak was most likely one compiler.
 
 Not run in CI
 -------------
