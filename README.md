@@ -263,9 +263,11 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   delay cell to most of them. Its core is now sized at 33% utilization for routing (`syn/config.mk`).
 - kal_enc's first run under the present constraints, on its RTL before the rate-matching lane count moved a stage
   later, had -0.039 ns of setup slack after global routing on the step counter of kal_enc_rm into the lane count, and
-  it was stopped in detailed routing because that RTL had changed. The flops that drive the SRAM macro inputs of
-  kal_llr_in and kal_enc miss slow-corner hold by 0.60 to 0.74 ns before clock-tree synthesis (`make synth-unit
-  TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closes.
+  it was stopped in detailed routing because that RTL had changed. A run on the present RTL with the 0.2 ns hold
+  margin had +0.028 ns of setup and +0.201 ns of hold slack after global routing, with 1,249 hold buffers, and its
+  first detailed-routing iteration ended with 48,603 violations. It had no result when the runs were stopped. The
+  flops that drive the SRAM macro inputs of kal_llr_in and kal_enc miss slow-corner hold by 0.60 to 0.74 ns before
+  clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closes.
 - kal_list's metric and offset flops (pm_r, offset_r) end both long paths through the frozen-leaf minimum and short
   paths from `rst_n`, `i_surv_valid`, `i_surv_metric` and `i_frozen_metric`, the mix that cost kal_sort 0.60 ns of
   setup slack in its layout. The frozen-leaf differences and offset sums are now formed beside the compares, so the
