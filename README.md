@@ -226,7 +226,9 @@ kal_llr_in misses fast-corner hold on two address pins of its SRAM macro, by 0.0
 present constraints, so the miss is listed with these figures (Known issues). kal_jobq's run is its first on its RTL
 after the deadline and bank-lock fixes. Its run before those fixes had also passed (39,905 cells, slow +1.068 /
 +0.287 ns, fast +5.216 / +0.079 ns). kal_dec passed (6,831 cells, slow +2.425 / +0.122 ns, fast +5.289 / +0.055 ns)
-on its RTL before it gave kal_tree the op fields one cycle ahead, so that run no longer counts. kal_sort's one run
+on its RTL before it gave kal_tree the op fields one cycle ahead, so that run no longer counts. A run on its present
+RTL had +2.224 ns of setup and +0.100 ns of hold slack after global routing, and it was still in detailed routing (346
+violations in the 12th iteration) when the runs were stopped. kal_sort's one run
 under the present constraints was made on its RTL before the metric select moved to stage 2 and had no result
 (Known issues).
 
