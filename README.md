@@ -332,7 +332,8 @@ same merged data gives 99.8% / 99.4% with them.
   holds only as far as the top-level clock tree clocks the reference flops of two neighbouring units together. In
   kal_dec that flop sees 0.34 ns of insertion delay at the fast corner, against 0.29 to 0.40 ns over all its flops.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
-  has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort and kal_leaf only, and on kal_dec and kal_sort before their present RTL.
+  has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort and kal_leaf only, on kal_dec and kal_sort before
+  their present RTL.
 - The winner of an attempt is the lowest-index unfailed path. Path order is metric order after a non-frozen leaf, but
   the frozen leaves after it add each path's own metric without a new sort, so with two or more unfailed paths at the
   end the winner can have the larger metric. A GATED stop can likewise report a path other than the one whose metric
