@@ -132,31 +132,28 @@ module kal_list
   logic [  HIGH_W-1:0]               offset_high;
   logic [  HIGH_W-1:0]               offset_high_inc;
   logic                              offset_high_full;
-  logic [   L_MAX-1:0][      PM_W:0] frozen_low_sum;
   logic [   L_MAX-1:0][OFFSET_W-1:0] frozen_offset;
   logic [    PM_W-1:0]               surv_min;
-  logic [      PM_W:0]               surv_low_sum;
   logic [OFFSET_W-1:0]               surv_offset;
 
   assign offset_high      = offset_r[OFFSET_W-1:PM_W];
   assign offset_high_inc  = offset_high + HIGH_W'(1);
   assign offset_high_full = (offset_high == '1);
 
-  always_comb begin
-    frozen_low_sum = '0;
-    frozen_offset  = '0;
-    for (int i = 0; i < L; i++) begin
-      frozen_low_sum[i] = {1'b0, offset_r[PM_W-1:0]} + {1'b0, i_frozen_metric[i]};
-      if (!frozen_low_sum[i][PM_W]) frozen_offset[i] = {offset_high, frozen_low_sum[i][PM_W-1:0]};
-      else if (offset_high_full) frozen_offset[i] = '1;
-      else frozen_offset[i] = {offset_high_inc, frozen_low_sum[i][PM_W-1:0]};
-    end
+  // Offset plus one metric, saturated
+  function automatic logic [OFFSET_W-1:0] offset_plus(input logic [PM_W-1:0] metric);
+    logic [PM_W:0] low_sum;
+    low_sum = {1'b0, offset_r[PM_W-1:0]} + {1'b0, metric};
+    if (!low_sum[PM_W]) return {offset_high, low_sum[PM_W-1:0]};
+    else if (offset_high_full) return '1;
+    else return {offset_high_inc, low_sum[PM_W-1:0]};
+  endfunction
 
-    surv_min     = i_surv_valid[0] ? i_surv_metric[0] : '0;
-    surv_low_sum = {1'b0, offset_r[PM_W-1:0]} + {1'b0, surv_min};
-    if (!surv_low_sum[PM_W]) surv_offset = {offset_high, surv_low_sum[PM_W-1:0]};
-    else if (offset_high_full) surv_offset = '1;
-    else surv_offset = {offset_high_inc, surv_low_sum[PM_W-1:0]};
+  always_comb begin
+    frozen_offset = '0;
+    for (int i = 0; i < L; i++) frozen_offset[i] = offset_plus(i_frozen_metric[i]);
+    surv_min    = i_surv_valid[0] ? i_surv_metric[0] : '0;
+    surv_offset = offset_plus(surv_min);
   end
 
   // SURVIVOR APPLICATION
