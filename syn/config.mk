@@ -48,6 +48,9 @@ PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
 # kal_sort has about 0.30 pins per um2 of cell area against kal_leaf's 0.25, and at 40% its first detailed-routing
 # iteration ended with 46,611 violations, so its core is sized for kal_leaf's pin density per um2 of core
 PNR_UTILIZATION_kal_sort ?= 33
+# kal_enc's first detailed-routing iteration at 40% ended with 48,603 violations, as many as kal_sort's, so its core
+# gets kal_sort's utilization
+PNR_UTILIZATION_kal_enc ?= 33
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
 export PLACE_PINS_ARGS = $(PNR_PIN_ARGS_$(UNIT))
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(UNIT))
@@ -60,6 +63,8 @@ export CORNERS = slow fast
 # kal_enc drives an SRAM macro, whose address pins in kal_llr_in lost 0.15 ns of hold slack between the hold repair
 # after global routing and the routed design, where the flow repairs hold no more, so its margin covers that loss
 PNR_HOLD_MARGIN_kal_enc ?= 0.2
+# kal_llr_in missed fast-corner hold by 0.043 ns on those address pins with the 0.1 ns margin, so it gets the same
+PNR_HOLD_MARGIN_kal_llr_in ?= 0.2
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(UNIT)),0.1)
 # The clock tree is kept before hold repair (4_1_pre_repair_hold_setup.odb for make hold-cause), and its latency and
 # skew are reported after it
