@@ -641,7 +641,7 @@ Configuration registers
   nothing.
 - NORM_TARGET is the mean magnitude that read-out normalizes to.
 - SHADOW_MARGIN is the path metric gap that the shadow rule needs (section
-  Winner). Every value is allowed, and 0 restores the unconditional rule.
+  Winner). Every value is allowed, and 0 leaves only the rank condition.
 
 Rings
 ~~~~~
@@ -1404,15 +1404,22 @@ completed, frozen ones included, and N/4 for an attempt that reached the end.
 Winner
 ~~~~~~
 
-The winner w is the lowest-index active path that has not failed, and its
-RNTI index is the lowest set bit of its mask.
+The winner w is the active path that has not failed, has a non-empty mask and
+has the smallest PM, the lower index winning a tie. Its RNTI index is the
+lowest set bit of its mask. The PMs are the 12-bit values after the last
+leaf's normalization. Path order is metric order only after a leaf with
+information bits, because every frozen leaf after it adds each path's own
+penalty, so the winner is never taken from the path order.
 
-- Shadow rule: if an active path q < w has unmasked-ok set, has failed (its
-  mask became empty), has the same decided bits as w at every information
-  position except those with pi(j) >= A + 8, and has
-  PM_q + SHADOW_MARGIN <= PM_w, the attempt is NO_HIT with SHADOWED set. The
-  PMs are the 12-bit values after the last leaf's normalization, and the sum
-  is compared in 13 bits. A SHADOW_MARGIN of 0 drops the metric condition.
+- Shadow rule: if an active path q that ranks ahead of w (a smaller PM, or an
+  equal PM and a lower index) has unmasked-ok set, has failed (its mask became
+  empty), has the same decided bits as w at every information position except
+  those with pi(j) >= A + 8, and has PM_q + SHADOW_MARGIN <= PM_w, the attempt
+  is NO_HIT with SHADOWED set. The sum is compared in 13 bits. A SHADOW_MARGIN
+  of 0 drops the metric condition and leaves the rank condition.
+- Otherwise, if PM_w is 4,095, the attempt is GATED. Every unfailed path has
+  then saturated, so their order is lost and the absolute metric of w is
+  understated.
 - Otherwise the attempt is HIT if the absolute metric of w is at most G, and
   GATED if not.
 - MULTI is set when more than one active path is unfailed, or more than one
@@ -1423,11 +1430,14 @@ while a DCI for a terminal whose RNTI is near one of ours mostly leaves a large
 one. The margin lets the first through as a hit and still rejects most of the
 second.
 
-The record's PATH, RNTI and METRIC report w, including for a GATED stop before
-the last leaf. For EARLY_STOP and for NO_HIT without a winner they report
-path 0, RNTI 0 and the absolute metric of path 0. A hit's payload is the
-winner's decided bits c_0 to c_(A-1), put back into natural order through pi.
-For PBCH the payload then passes through section PBCH payload.
+The record's PATH, RNTI and METRIC report w. A GATED stop before the last leaf
+reports the unfailed active path with the smallest PM after the stopping leaf,
+the lower index winning a tie, which is the path whose absolute metric
+exceeded G, and its MULTI follows the rule above for that path. For
+EARLY_STOP and for NO_HIT without a winner they report path 0, RNTI 0 and the
+absolute metric of path 0. A hit's payload is the winner's decided bits c_0 to
+c_(A-1), put back into natural order through pi. For PBCH the payload then
+passes through section PBCH payload.
 
 Deduplication
 ~~~~~~~~~~~~~

@@ -70,6 +70,7 @@ module kal_core
   logic                                                          gate_exceeded;
   logic                                                          final_valid;
   core_result_t                                                  final_result;
+  core_stop_t                                                    stop_result;
   logic                                                          trace_valid;
   core_trace_t                                                   trace;
 
@@ -124,9 +125,8 @@ module kal_core
       .i_all_failed      (all_failed),
       .i_gate_exceeded   (gate_exceeded),
       .i_final_valid     (final_valid),
-      .i_final           (final_result),
-      .i_trace_valid     (trace_valid),
-      .i_trace           (trace)
+      .i_stop            (stop_result),
+      .i_final           (final_result)
   );
 
   kal_tree #(
@@ -209,6 +209,7 @@ module kal_core
       .o_status_valid    (status_valid),
       .o_all_failed      (all_failed),
       .o_gate_exceeded   (gate_exceeded),
+      .o_stop            (stop_result),
       .o_final_valid     (final_valid),
       .o_final           (final_result),
       .o_trace_valid     (trace_valid),

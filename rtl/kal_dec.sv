@@ -53,9 +53,8 @@ module kal_dec
     input logic i_all_failed,
     input logic i_gate_exceeded,
     input logic i_final_valid,
-    input logic i_trace_valid,
+    input core_stop_t i_stop,  // with the status, for an attempt that stops
     // verilator lint_off UNUSEDSIGNAL
-    input core_trace_t i_trace,  // list state after each leaf, for a stopped attempt
     input core_result_t i_final  // leaves and cycles are filled here
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -260,51 +259,6 @@ module kal_dec
     end
   end
 
-  // OUTCOME OF A STOP
-  // A stopped attempt names the best unfailed path of its last leaf, or path 0 when every path failed.
-  logic [PATH_W-1:0] stop_path_r;
-  logic [RNTI_IDX_W-1:0] stop_rnti_r;
-  logic stop_multi_r;
-  logic [ABS_W-1:0] stop_abs_r;
-  logic [L_MAX-1:0] trace_unfailed;
-  logic [PATH_W-1:0] trace_winner;
-  logic [RNTI_MAX-1:0] trace_alive;
-  logic [RNTI_IDX_W-1:0] trace_rnti;
-  logic [ABS_W:0] trace_abs;
-  logic [ABS_W-1:0] trace_abs_sat;
-  logic trace_multi;
-
-  assign trace_unfailed = i_trace.active & ~i_trace.failed;
-  assign trace_alive = i_trace.alive[trace_winner];
-  assign trace_abs = (ABS_W + 1)'(i_trace.pm[trace_winner]) + (ABS_W + 1)'(i_trace.offset);
-  assign trace_abs_sat = trace_abs[ABS_W] ? ABS_W'(ABS_MAX) : trace_abs[ABS_W-1:0];
-  assign trace_multi = ($countones(trace_unfailed) > 1) || ($countones(trace_alive) > 1);
-
-  always_comb begin
-    trace_winner = '0;
-    for (int l = L_MAX - 1; l >= 0; l--) begin
-      if (trace_unfailed[l]) trace_winner = PATH_W'(l);
-    end
-    trace_rnti = '0;
-    for (int r = RNTI_MAX - 1; r >= 0; r--) begin
-      if (trace_alive[r]) trace_rnti = RNTI_IDX_W'(r);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stop_path_r  <= '0;
-      stop_rnti_r  <= '0;
-      stop_multi_r <= 1'b0;
-      stop_abs_r   <= '0;
-    end else begin
-      stop_path_r  <= i_trace_valid ? trace_winner : stop_path_r;
-      stop_rnti_r  <= i_trace_valid ? trace_rnti : stop_rnti_r;
-      stop_multi_r <= i_trace_valid ? trace_multi : stop_multi_r;
-      stop_abs_r   <= i_trace_valid ? trace_abs_sat : stop_abs_r;
-    end
-  end
-
   // ATTEMPT END
   logic stop_now;
   logic final_now;
@@ -491,10 +445,10 @@ module kal_dec
     end_result = '0;
     end_result.status = end_status;
     if (stop_now && !abort_r && !final_now) begin
-      end_result.path = stop_path_r;
-      end_result.rnti_idx = stop_rnti_r;
-      end_result.multi = stop_multi_r;
-      end_result.abs_metric = stop_abs_r;
+      end_result.path = i_stop.path;
+      end_result.rnti_idx = i_stop.rnti_idx;
+      end_result.multi = i_stop.multi;
+      end_result.abs_metric = i_stop.abs_metric;
     end
     if (final_now && !abort_r) begin
       end_result.path = i_final.path;

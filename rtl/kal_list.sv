@@ -33,6 +33,7 @@ module kal_list
     output logic                                                      o_status_valid,
     output logic                                                      o_all_failed,
     output logic                                                      o_gate_exceeded,
+    output core_stop_t                                                o_stop,
     output logic                                                      o_final_valid,
     output core_result_t                                              o_final,
     output logic                                                      o_trace_valid,
@@ -369,21 +370,92 @@ module kal_list
     end
   end
 
-  // WINNER, FIRST STAGE
-  logic [L_MAX-1:0] win_ok;
-  logic [L_MAX-1:0] win_onehot;
-  logic [L_MAX-1:0] win_select;  // winner, or path 0 when nothing passed
-  logic [L_MAX-1:0] shadow_cand;
+  // PATH RANKING
+  // Path i ranks ahead of path j on a smaller metric, or on an equal one with the lower index. Frozen leaves add each
+  // path's own penalty after the last sort, so the list order is not the metric order here.
+  logic [L_MAX-1:0][L_MAX-1:0] ahead;
+  logic [L_MAX-1:0]            win_ok;  // active, unfailed, mask not empty
+  logic [L_MAX-1:0]            best_unfailed;  // one-hot
+  logic [L_MAX-1:0]            win_onehot;
 
   always_comb begin
+    ahead = '0;
+    for (int i = 0; i < L; i++) begin
+      for (int j = i + 1; j < L; j++) begin
+        ahead[i][j] = (pm_r[i] <= pm_r[j]);
+        ahead[j][i] = !ahead[i][j];
+      end
+    end
+
     for (int l = 0; l < L_MAX; l++) begin
       win_ok[l] = active_r[l] && (!crc_mode || (!failed[l] && alive[l] != '0));
     end
-    win_onehot = win_ok & ~(win_ok - L_MAX'(1));
+
+    best_unfailed = '0;
+    win_onehot    = '0;
+    for (int i = 0; i < L; i++) begin
+      best_unfailed[i] = unfailed[i];
+      win_onehot[i]    = win_ok[i];
+      for (int j = 0; j < L; j++) begin
+        if (j != i && unfailed[j] && !ahead[i][j]) best_unfailed[i] = 1'b0;
+        if (j != i && win_ok[j] && !ahead[i][j]) win_onehot[i] = 1'b0;
+      end
+    end
+  end
+
+  // STOP OUTCOME
+  // Formed after every leaf beside the status, for an attempt that ends early on it
+  logic       [   L_MAX-1:0]               stop_select;  // best unfailed path, or path 0 when every path failed
+  logic       [   L_MAX-1:0][OFFSET_W-1:0] path_abs;
+  logic       [   L_MAX-1:0][RNTI_MAX-1:0] stop_alive_term;
+  logic       [   L_MAX-1:0][   ABS_W-1:0] stop_abs_term;
+  logic       [   L_MAX-1:0][  PATH_W-1:0] stop_path_term;
+  logic       [RNTI_MAX-1:0]               stop_alive;
+  core_stop_t                              stop_nxt;
+
+  always_comb begin
+    stop_select     = (unfailed == '0) ? L_MAX'(1) : best_unfailed;
+    path_abs        = '0;
+    stop_alive_term = '0;
+    stop_abs_term   = '0;
+    stop_path_term  = '0;
+    for (int l = 0; l < L; l++) begin
+      path_abs[l] = offset_plus(pm_r[l]);
+      if (stop_select[l]) begin
+        stop_alive_term[l] = (unfailed != '0) ? alive[l] : '0;
+        stop_abs_term[l]   = path_abs[l];
+        stop_path_term[l]  = PATH_W'(l);
+      end
+    end
+
+    stop_alive = '0;
+    stop_nxt   = '0;
+    for (int l = 0; l < L; l++) begin
+      stop_alive |= stop_alive_term[l];
+      stop_nxt.abs_metric |= stop_abs_term[l];
+      stop_nxt.path |= stop_path_term[l];
+    end
+    for (int r = RNTI_MAX - 1; r >= 0; r--) begin
+      if (stop_alive[r]) stop_nxt.rnti_idx = RNTI_IDX_W'(r);
+    end
+    stop_nxt.multi = ((unfailed & (unfailed - L_MAX'(1))) != '0) || ((stop_alive & (stop_alive - RNTI_MAX'(1))) != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (leaf_d1_r) o_stop <= stop_nxt;
+  end
+
+  // WINNER, FIRST STAGE
+  // A shadow path must rank ahead of the winner, which the margin alone does not ensure at 0
+  logic [L_MAX-1:0] win_select;  // winner, or path 0 when nothing passed
+  logic [L_MAX-1:0] ahead_of_win;
+  logic [L_MAX-1:0] shadow_cand;
+
+  always_comb begin
     win_select = (win_ok == '0) ? L_MAX'(1) : win_onehot;
     for (int l = 0; l < L_MAX; l++) begin
-      shadow_cand[l] = (i_att.mode == CORE_PDCCH) && active_r[l] && unmasked_ok[l] && alive[l] == '0 &&
-                       (win_onehot >> (l + 1)) != '0;
+      ahead_of_win[l] = (ahead[l] & win_onehot) != '0;
+      shadow_cand[l] = (i_att.mode == CORE_PDCCH) && active_r[l] && unmasked_ok[l] && alive[l] == '0 && ahead_of_win[l];
     end
   end
 
@@ -426,6 +498,7 @@ module kal_list
   logic         [       ABS_W:0] win_abs_sum;
   logic         [     ABS_W-1:0] win_abs;
   logic         [RNTI_IDX_W-1:0] win_rnti;
+  logic                          win_saturated;  // every unfailed path saturated, order lost
   core_result_t                  final_nxt;
 
   always_comb begin
@@ -436,12 +509,13 @@ module kal_list
       shadow_gap_ok[l] = (i_att.shadow_margin == '0) ||
           ({1'b0, pm_r[l]} + {1'b0, i_att.shadow_margin} <= {1'b0, win_pm_r});
     end
-    shadowed    = (shadow_cand_r & shadow_match & shadow_gap_ok) != '0;
+    shadowed      = (shadow_cand_r & shadow_match & shadow_gap_ok) != '0;
 
-    win_abs_sum = {1'b0, offset_r} + (ABS_W + 1)'(win_pm_r);
-    win_abs     = win_abs_sum[ABS_W] ? '1 : win_abs_sum[ABS_W-1:0];
+    win_abs_sum   = {1'b0, offset_r} + (ABS_W + 1)'(win_pm_r);
+    win_abs       = win_abs_sum[ABS_W] ? '1 : win_abs_sum[ABS_W-1:0];
+    win_saturated = (win_pm_r == PM_W'(PM_MAX));
 
-    win_rnti    = '0;
+    win_rnti      = '0;
     for (int r = RNTI_MAX - 1; r >= 0; r--) begin
       if (win_alive_r[r]) win_rnti = RNTI_IDX_W'(r);
     end
@@ -455,10 +529,10 @@ module kal_list
     final_nxt.payload    = win_decided_r[A_MAX_DCI-1:0] & payload_mask;
     if (!win_found_r || shadowed) begin
       final_nxt.status = ATT_NO_HIT;
-    end else if (win_abs <= i_att.gate) begin
-      final_nxt.status = ATT_HIT;
-    end else begin
+    end else if (win_saturated || win_abs > i_att.gate) begin
       final_nxt.status = ATT_GATED;
+    end else begin
+      final_nxt.status = ATT_HIT;
     end
   end
 
@@ -579,6 +653,37 @@ module kal_list
 
   assert property (@(posedge clk) disable iff (!rst_n) leaf_d1_r |-> pm_zero != '0)
   else $error("normalized metrics do not reach 0");
+
+  // Winner and stop path hold the smallest metric of their kind, the lower index winning a tie
+  logic [L_MAX-1:0][PM_W-1:0] rank_pm_r;
+  logic [L_MAX-1:0]           rank_unfailed_r;
+  logic                       rank_stop_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rank_stop_r <= 1'b0;
+    else rank_stop_r <= leaf_d1_r;
+    if (leaf_d1_r) begin
+      rank_pm_r       <= pm_r;
+      rank_unfailed_r <= unfailed;
+    end
+  end
+
+  // The index compare is constant for the last path
+  // verilator lint_off CMPCONST
+  for (genvar l = 0; l < L; l++) begin : g_check_rank
+    assert property (@(posedge clk) disable iff (!rst_n) last_d1_r && win_ok[l] |=> win_pm_r < $past(
+        pm_r[l]
+    ) || (win_pm_r == $past(
+        pm_r[l]
+    ) && win_path_r <= PATH_W'(l)))
+    else $error("winner ranks behind passing path %0d", l);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rank_stop_r && rank_unfailed_r[l] |-> rank_unfailed_r[o_stop.path] &&
+        (rank_pm_r[o_stop.path] < rank_pm_r[l] || (rank_pm_r[o_stop.path] == rank_pm_r[l] && o_stop.path <= PATH_W'(l))))
+    else $error("stop path ranks behind unfailed path %0d", l);
+  end
+  // verilator lint_on CMPCONST
 
   // Survivors as the sorter delivers them
   for (genvar r = 0; r < L_MAX; r++) begin : g_check_surv

@@ -184,6 +184,14 @@ package kal_pkg;
     logic [A_MAX_DCI-1:0]  payload;     // bit i is a_i, natural order
   } core_result_t;
 
+  // Outcome of an attempt that stops before its last leaf
+  typedef struct packed {
+    logic [PATH_W-1:0]     path;        // best unfailed path, or path 0 when every path failed
+    logic [RNTI_IDX_W-1:0] rnti_idx;
+    logic                  multi;
+    logic [ABS_W-1:0]      abs_metric;
+  } core_stop_t;
+
   // DECODER CORE INTERNALS
   localparam int unsigned CHUNK_W = 2;
   localparam int unsigned LEAF_LATENCY = 1;  // kal_leaf: leaf LLRs to extension metrics

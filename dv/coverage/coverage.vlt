@@ -1,7 +1,6 @@
 `verilator_config
 
 // Line coverage keeps each always_comb whole, so the winner and RNTI loops of the trace read-out look like one loop.
-lint_off -rule UNOPTFLAT -file "*/rtl/kal_dec.sv" -match "*trace_winner*"
 
 // The two-port macro model writes its array from both port clocks, as the macro does.
 lint_off -rule MULTIDRIVEN -file "*/dv/sim_models/*"

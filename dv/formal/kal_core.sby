@@ -25,7 +25,7 @@ reach: read_slang -D SYNTHESIS --top kal_core_formal kal_pkg.sv kal_tables_pkg.s
 prep -flatten -top kal_core_formal
 # The list manager's status, outcome and trace become free values, which removes the metric datapath. The final
 # status keeps the harness assumption that it is HIT, NO_HIT or GATED.
-cutpoint w:dut.u_list.o_final w:dut.u_list.o_trace w:dut.u_list.o_all_failed w:dut.u_list.o_gate_exceeded
+cutpoint w:dut.u_list.o_final w:dut.u_list.o_stop w:dut.u_list.o_trace w:dut.u_list.o_all_failed w:dut.u_list.o_gate_exceeded
 opt_clean
 
 [files]

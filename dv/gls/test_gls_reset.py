@@ -111,7 +111,7 @@ UNITS = {
         "low_in_reset": [],
         "idle": {},
         "x_after_reset": ["i_att", "i_tables", "i_surv_pattern", "i_list_beta", "i_all_failed", "i_gate_exceeded",
-                          "i_trace", "i_final"],
+                          "i_stop", "i_final"],
         "controls": [],
         "neighbour_outputs": ["o_idle", "o_done", "o_chan_rd", "o_op_valid", "o_sort_valid", "o_sort_flush",
                               "o_list_init", "o_op_wr", "o_beta_rd", "o_leaf_valid"],

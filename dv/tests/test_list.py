@@ -36,6 +36,7 @@ ATT_FIELDS = [("mode", 2), ("log2_n", 4), ("a", 8), ("k", 8), ("list_log2", 2), 
               ("gate", 20), ("shadow_margin", 12)]
 RESULT_FIELDS = [("status", 4), ("path", 3), ("rnti_idx", 3), ("multi", 1), ("shadowed", 1), ("abs_metric", 20),
                  ("leaves", 8), ("cycles", 16), ("payload", 140)]
+STOP_FIELDS = [("path", 3), ("rnti_idx", 3), ("multi", 1), ("abs_metric", 20)]
 TRACE_FIELDS = [("leaf", 7), ("frozen", 1), ("active", 8), ("parent", 24), ("pattern", 32), ("pm", 96),
                 ("offset", 20), ("failed", 8), ("alive", 64)]
 
@@ -239,11 +240,25 @@ class Reference:
         gate_exceeded = all(self.absolute(p) > self.att["gate"] for p in unfailed)
         return all_failed, gate_exceeded
 
+    def best(self, eligible):
+        """Smallest metric among the eligible paths, the lower index winning a tie, or None."""
+        ranked = sorted((p.pm, l) for l, p in enumerate(self.paths) if eligible[l])
+        return ranked[0][1] if ranked else None
+
+    def stop(self):
+        unfailed = [self.unfailed(p) for p in self.paths]
+        best = self.best(unfailed)
+        chosen = self.paths[best if best is not None else 0]
+        alive = chosen.alive if best is not None else 0
+        return {"path": best or 0, "rnti_idx": (alive & -alive).bit_length() - 1 if alive else 0,
+                "multi": int(best is not None and (sum(unfailed) > 1 or bin(alive).count("1") > 1)),
+                "abs_metric": self.absolute(chosen)}
+
     def final(self):
         att = self.att
         ok = [self.att["mode"] == NOCRC or (not p.failed and p.alive != 0) for p in self.paths]
         result = {"status": NO_HIT, "path": 0, "rnti_idx": 0, "multi": 0, "shadowed": 0}
-        winner = ok.index(True) if any(ok) else None
+        winner = self.best(ok)
         chosen = self.paths[winner if winner is not None else 0]
         result["abs_metric"] = self.absolute(chosen)
         result["payload"] = bits_to_int(chosen.decided[:min(att["a"], A_MAX)])
@@ -257,11 +272,11 @@ class Reference:
         margin = att["shadow_margin"]
         shadowed = att["mode"] == PDCCH and any(
             q.unmasked_ok and q.alive == 0 and q.decided[:span] == chosen.decided[:span] and
-            (margin == 0 or q.pm + margin <= chosen.pm) for q in self.paths[:winner])
+            (margin == 0 or q.pm + margin <= chosen.pm) for l, q in enumerate(self.paths) if (q.pm, l) < (chosen.pm, winner))
         result["shadowed"] = int(shadowed)
         if shadowed:
             result["status"] = NO_HIT
-        elif result["abs_metric"] <= att["gate"]:
+        elif chosen.pm < PM_MAX and result["abs_metric"] <= att["gate"]:
             result["status"] = HIT
         else:
             result["status"] = GATED
@@ -390,9 +405,11 @@ def check_trace_leaf(bench, q, frozen, survivors):
         assert (parent[r], pattern[r]) == (p, pat), f"leaf {q}: trace of path {r}"
 
 
-def check_status(bench, expected, label):
+def check_status(bench, expected, stop, label):
     got = (int(bench.dut.o_all_failed.value), int(bench.dut.o_gate_exceeded.value))
     assert got == tuple(int(e) for e in expected), f"{label}: status (all failed, gate) {got} != {expected}"
+    got_stop = unpack_struct(STOP_FIELDS, bench.value("o_stop"))
+    assert got_stop == stop, f"{label}: stop outcome {got_stop} != {stop}"
 
 
 def check_final(bench, expected, label):
@@ -477,7 +494,7 @@ async def run_attempt(bench, rng, att, frozen, order, metric_of, gaps=(0, 2)):
         check_state(bench, ref, label)
         check_trace_leaf(bench, q, is_frozen, survivors)
         bench.expect_status.add(bench.cycle + 1)
-        bench.at(1, lambda s=ref.status(), lb=label: check_status(bench, s, lb))
+        bench.at(1, lambda s=ref.status(), t=ref.stop(), lb=label: check_status(bench, s, t, lb))
         if last:
             bench.expect_final.add(bench.cycle + 2)
             final = ref.final()
@@ -760,7 +777,8 @@ async def offset_saturation(dut):
             trace = unpack_struct(TRACE_FIELDS, bench.value("o_trace"))
             assert trace["offset"] == offset and bench.value("o_pm") & 0xFFF == 0
             bench.expect_status.add(bench.cycle + 1)
-            bench.at(1, lambda e=(offset > gate): check_status(bench, (False, e), "saturated offset"))
+            stop = {"path": 0, "rnti_idx": 0, "multi": 0, "abs_metric": offset}
+            bench.at(1, lambda e=(offset > gate), t=stop: check_status(bench, (False, e), t, "saturated offset"))
             if last:
                 bench.expect_final.add(bench.cycle + 2)
                 bench.at(2, lambda s=status: check_final(bench, {"status": s, "abs_metric": ABS_MAX}, "saturated"))

@@ -222,7 +222,7 @@ class _Decoder:
             stop_gate = running & ~all_failed & gate_exceeded
         if (stop_all | stop_gate).any():
             rows = np.arange(b)
-            winner = np.where(stop_gate, np.argmax(unfailed, axis=1), 0)
+            winner = np.where(stop_gate, best_path(self.pm, unfailed), 0)
             mask = np.where(stop_gate, self.alive[rows, winner], 0)
             self.stop_path = np.where(stop_all | stop_gate, winner, self.stop_path)
             self.stop_rnti = np.where(stop_all | stop_gate, lowest_bit(mask), self.stop_rnti)
@@ -276,8 +276,9 @@ class _Decoder:
         rows = np.arange(b)
         running = self.status == RUNNING
         unfailed = self.active & ~self.failed
-        winner = np.argmax(unfailed, axis=1)
-        has_winner = unfailed.any(axis=1)
+        eligible = unfailed & (self.alive != 0) if self.crc else self.active.copy()
+        winner = best_path(self.pm, eligible)
+        has_winner = eligible.any(axis=1)
         absolute = np.minimum(ABS_MAX, self.pm + self.offset[:, None])
         win_abs = absolute[rows, winner]
         win_mask = self.alive[rows, winner]
@@ -293,7 +294,8 @@ class _Decoder:
             compare = code.crc_idx < code.a + 8
             win_pm = self.pm[rows, winner]
             for q in range(l):
-                candidate = (q < winner) & self.active[:, q] & self.unmasked_ok[:, q] & (self.alive[:, q] == 0)
+                ahead = (self.pm[:, q] < win_pm) | ((self.pm[:, q] == win_pm) & (q < winner))
+                candidate = ahead & self.active[:, q] & self.unmasked_ok[:, q] & (self.alive[:, q] == 0)
                 if candidate.any():
                     other = self.decided_bits(np.full(b, q))
                     same = candidate & (other[:, compare] == info[:, compare]).all(axis=1)
@@ -308,8 +310,10 @@ class _Decoder:
         status = self.status.copy()
         final = running & has_winner
         status[final & shadowed] = STATUS["NO_HIT"]
-        status[final & ~shadowed & (win_abs <= self.gate)] = STATUS["HIT"]
-        status[final & ~shadowed & (win_abs > self.gate)] = STATUS["GATED"]
+        # a saturated winner has lost its order against the other unfailed paths
+        saturated = self.pm[rows, winner] == PM_MAX
+        status[final & ~shadowed & ~saturated & (win_abs <= self.gate)] = STATUS["HIT"]
+        status[final & ~shadowed & (saturated | (win_abs > self.gate))] = STATUS["GATED"]
         status[running & ~has_winner] = STATUS["NO_HIT"]
 
         # path 0 stands in for the winner when there is none
@@ -324,6 +328,12 @@ class _Decoder:
         return Outcome(status=status, leaves=self.leaves_done, path=path, rnti_idx=rnti_idx, multi=multi,
                        shadowed=shadowed, abs_metric=abs_metric, payload=payload, trace=self.trace,
                        shadow_gap=shadow_gap)
+
+
+def best_path(pm, eligible):
+    """Eligible path with the smallest metric per frame, the lower index winning a tie; 0 when none is."""
+    big = np.iinfo(np.int64).max
+    return np.argmin(np.where(eligible, pm, big), axis=1)
 
 
 def decode(chan, code, att, trace=False):
