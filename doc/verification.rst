@@ -447,6 +447,15 @@ equal ``nrBCH``.
        cut to the width of their range. The queue goes on after each, and
        ERR_COUNT_MALFORMED counts jobs only.
      - 306
+   * - pdcch_winner_order
+     - Noisy DCIs on shortened codes with explicit E and N (A = 7 at
+       N = 128, A = 22 at N = 256, L = 8), listed with the sent RNTI and a
+       second one that another path's masked CRC bits pass. Each attempt
+       ends with two unfailed paths, which the frozen leaves after the last
+       sort have reversed by 21 or by 1, or left tied. The model's trace must
+       show that order, and the best-metric path must win, the lower index
+       on a tie.
+     - 307
 
 Host-side tests
 ~~~~~~~~~~~~~~~

@@ -5,11 +5,13 @@ import pytest
 
 from kal_pytest import run_top
 from kal_model import job as J
-from kal_model.construction import RM_PUNCTURE, RM_REPEAT, RM_SHORTEN, select_log2_n, select_rm_mode
+from kal_model.construction import LEAF_FROZEN, RM_PUNCTURE, RM_REPEAT, RM_SHORTEN, build_code, select_log2_n, \
+    select_rm_mode
 from kal_model.encoder import uci_pc_counts
 from kal_model.frontend import CCE_LLRS, candidate_readout, gold_sequence, pdcch_c_init
 from kal_model.job import ATT, Candidate, LlrPacket, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
+from kal_model.scl import Attempt, decode
 from kal_rings_env import RingsEnv, rate_matching_class, uci_code_length
 from kal_top_env import REGS
 
@@ -597,11 +599,94 @@ async def descriptor_edges(dut):
     env.finish()
 
 
+# BEST-METRIC WINNER
+
+WINNER_SENT = 0x1234
+# (label, candidate, noise sigma, noise seed, second RNTI, the lower-index path ends with the larger PM)
+# Found by a model-only search of noise seeds 0 to 255 at sigma 20 and 28 for two unfailed paths in reversed or equal
+# order at the end, with the second RNTI taken from the masked CRC bits of another path of the list.
+WINNER_CASES = [
+    ("winner far ahead of a lower-index path", Candidate(0, 0, 7, 1, e=69, n=128), 20.0, 51, 0x1316, True),
+    ("winner one step ahead of a lower-index path", Candidate(8, 1, 22, 2, e=105, n=256), 28.0, 212, 0x2DCC, True),
+    ("two unfailed paths tied", Candidate(8, 1, 22, 2, e=105, n=256), 28.0, 212, 0x2CB1, False),
+]
+
+
+def winner_block(cand, sigma, seed):
+    """Port LLRs of the candidate's CCEs, a DCI for WINNER_SENT with noise from its own seed, and its payload."""
+    rng = np.random.default_rng(seed)
+    source = SlotBuilder(rng, cces=cand.al, background=0.0)
+    payload = random_payload(rng, cand.a)
+    alone = Candidate(0, cand.al_code, cand.a, cand.scramble, e=cand.e, n=cand.n)
+    source.dci(alone, payload, WINNER_SENT, SCRAMBLE[cand.scramble], sigma=sigma)
+    return source.llrs, payload
+
+
+def check_winner_case(record, bank, cand, rntis, config, reordered, payload, label):
+    """Checks from the model's trace that the attempt ends with two unfailed paths in the order the case needs."""
+    k, e, n = resolved(cand)
+    n_id, n_rnti = SCRAMBLE[cand.scramble]
+    prepared, chan = J.front_end(bank.cce_block(cand.first_cce, cand.al), e, k, n,
+                                 gold_sequence(pdcch_c_init(n_rnti, n_id), e), config)
+    assert prepared is None, f"{label}: model read-out status {prepared}"
+    code = build_code(cand.a, e, n=n)
+    attempt = Attempt(8, rntis, gate=config.gate(e), shadow_margin=config.shadow_margin)
+    out = decode(chan, code, attempt, trace=True).frame(0)
+    assert (out["status"], out["path"], out["rnti_idx"], out["abs_metric"]) == \
+        (record.status, record.path, record.rnti, record.metric), f"{label}: traced decode differs from {record}"
+    assert out["leaves"] == code.leaves, f"{label}: the attempt stopped after leaf {out['leaves']}"
+
+    last_info = int(np.flatnonzero(code.leaf_class != LEAF_FROZEN).max())
+    assert last_info < code.leaves - 1, f"{label}: no frozen leaf after the last information leaf"
+    end = out["trace"][-1]
+    unfailed = np.flatnonzero(end["active"] & ~end["failed"])
+    assert len(unfailed) == 2, f"{label}: unfailed paths {unfailed.tolist()} at the end"
+    low, high = (int(q) for q in unfailed)
+    sorted_pm = out["trace"][last_info]["pm"]
+    assert sorted_pm[low] <= sorted_pm[high], f"{label}: paths {low} and {high} out of order after the last sort"
+    if reordered:
+        assert end["pm"][low] > end["pm"][high], f"{label}: PMs {end['pm'].tolist()} keep {low} ahead of {high}"
+        winner = high
+    else:
+        assert end["pm"][low] == end["pm"][high], f"{label}: PMs {end['pm'].tolist()} do not tie"
+        winner = low
+    assert record.status == ATT["HIT"] and record.path == winner and record.multi, f"{label}: model {record}"
+    if reordered:
+        assert rntis[record.rnti] == WINNER_SENT and np.array_equal(record.payload, payload), \
+            f"{label}: the winner is not the DCI that was sent"
+
+
+@cocotb.test()
+async def pdcch_winner_order(dut):
+    """Attempts that end with two unfailed paths whose order the frozen leaves after the last sort have reversed or
+    tied. The best-metric path wins, the lower index on a tie."""
+    env = await start_env(dut, seed=307)
+    slot = SlotBuilder(np.random.default_rng(307))
+    payloads = []
+    for _, cand, sigma, seed, _, _ in WINNER_CASES:
+        block, payload = winner_block(cand, sigma, seed)
+        slot.place(cand.first_cce, block)
+        payloads.append(payload)
+    packet = slot.packet(37)
+    await env.send(packet)
+    bank = packet.bank()
+    config = J.Config()
+    jobs = []
+    for c, (label, cand, _, _, other, reordered) in enumerate(WINNER_CASES):
+        rntis = (WINNER_SENT, other)
+        posted = await env.post_decode(PdcchJob(0x3900 + c, rntis, [cand], 8, 37, SCRAMBLE), bank, config, label)
+        check_winner_case(posted.expected.attempts[0], bank, cand, rntis, config, reordered, payloads[c], label)
+        jobs.append(posted)
+    await env.enable()
+    await run_jobs(env, jobs)
+    env.finish()
+
+
 # PYTEST
 
 
 TESTS = ["pdcch_code_corners", "pdcch_rnti_counts", "llr_extremes", "pbch_patterns", "uci_corners",
-         "descriptor_edges"]
+         "descriptor_edges", "pdcch_winner_order"]
 
 
 @pytest.mark.top
