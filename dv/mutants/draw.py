@@ -21,7 +21,8 @@ order with at most two per class and unit. A line's fault is picked from OPERATO
 text: first the operator among those that apply, then the site among that operator's sites.
 
 The table is drawn once. A later draw passes a new seed with --add, which appends rows after the last id and
-never draws a line already in the table.
+never draws a line already in the table. A later draw for new logic can add --changed-since with a commit, which
+keeps only the lines added since that commit (git diff -w, so a line that only moved its spaces is not new).
 """
 
 import argparse
@@ -450,6 +451,24 @@ def candidates():
     return pools
 
 
+def changed_lines(commit):
+    """(file, line number) of every RTL line added since commit, leaving out whitespace-only changes."""
+    diff = subprocess.run(["git", "diff", "-w", "-U0", "--no-color", "--no-ext-diff", commit, "--", "rtl"], cwd=REPO,
+                          capture_output=True, text=True, check=True).stdout
+    added = set()
+    file = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            file = line[len("+++ b/"):] if line.startswith("+++ b/") else None
+            continue
+        m = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if m and file:
+            first = int(m.group(1))
+            count = int(m.group(2)) if m.group(2) is not None else 1
+            added.update((file, number) for number in range(first, first + count))
+    return added
+
+
 def shuffled(rows, seed):
     with tempfile.NamedTemporaryFile("w", suffix=".txt") as handle:
         for index in range(len(rows)):
@@ -470,6 +489,7 @@ def main():
     parser.add_argument("--add", action="store_true", help="append a later draw to the committed table")
     parser.add_argument("--per-class", type=int, default=PER_CLASS)
     parser.add_argument("--list", action="store_true", help="print the candidate counts and stop")
+    parser.add_argument("--changed-since", metavar="COMMIT", help="draw only lines added since this commit")
     args = parser.parse_args()
 
     existing = []
@@ -482,6 +502,9 @@ def main():
             sys.exit("draw: a later draw needs a new seed")
 
     pools = candidates()
+    if args.changed_since:
+        added = changed_lines(args.changed_since)
+        pools = {kind: [row for row in rows if (row["file"], row["line"]) in added] for kind, rows in pools.items()}
     if args.list:
         for kind, rows in pools.items():
             units = {}
