@@ -1194,7 +1194,13 @@ until it is taken out of the table. The cause of each row is written to
 
 - Row 13 left the table because a later timing fix removed its line, and a
   second draw with a new seed added rows 31 and 32. Rows 33 to 38 were written
-  by hand for the newest logic, so the table has 37 rows.
+  by hand for the newest logic.
+- Row 17 left the table because its line went with the stop outcome that
+  kal_dec formed from the trace. kal_list now ranks the paths and forms that
+  outcome, and a third draw (seed ``kalmia-scl mutants draw 3``, ``--add
+  --changed-since 1797ec0 --per-class 2``) took rows 39 to 42 from the lines
+  that this change added, two in control logic and two in datapath. The table
+  has 40 rows.
 - Rows 33 and 34 fault the request multiplexer of kal_cons: the other port's
   ``n_pc_wm`` passes with a build, and the encoder's swap is dropped. Rows 35
   and 36 fault the result writer's turn in kal_jobq: a final low-ring job
@@ -1220,7 +1226,20 @@ until it is taken out of the table. The cause of each row is written to
   ``win_path_r`` in kal_list, which the one-hot winner select always
   overwrites at the same clock edge, so no output can change.
 
-In the last run every other row was killed by its test.
+- Rows 39 to 42 were run alone (``--ids 39-42``) against
+  test_list.py::test_list, which passed unmutated in the same run. Row 39
+  reports every stop as MULTI, and eight of the ten cocotb tests fail on the
+  stop outcome. Row 40 swaps HIT and GATED for a found winner, and all ten
+  fail on the final status. Row 42 turns the shadow rank condition around,
+  and random_attempts, near_rnti_shadow and near_rnti_margin fail on the
+  final status.
+- Row 41 survived. It sets every bit of ``best_unfailed`` before the loop
+  that writes bits 0 to L-1 of it, and the stop outcome reads only those
+  bits, so we expect no output to change at any L. The row is neither
+  waived nor proved equivalent yet, so the mutant run fails on it.
+
+Rows 1 to 38 have not been run since kal_list took over the path ranking. In
+their last run before it, every row other than row 21 was killed by its test.
 
 Gate-level simulation
 ---------------------
