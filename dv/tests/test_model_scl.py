@@ -14,9 +14,13 @@ from kal_model.float_scl import crc_select  # noqa: E402
 from kal_model.stimulus import codeword, dci_frames, near_pair_channel, noise_channel  # noqa: E402
 from kal_model.frontend import READ_ALL_ZERO, READ_ERASED, READ_OK, RECIP  # noqa: E402
 
+import kal_winner_cases  # noqa: E402
+
 HIT = km.STATUS["HIT"]
 SHADOW_MARGIN = 64
 RNTIS = (0x1234, 0xBEEF, 0x0001, 0x7FFF, 0x8000, 0x4A4A, 0x0F0F, 0xC3C3)
+STATUS_NAMES = {value: name for name, value in km.STATUS.items()}
+WINNER_CASES = kal_winner_cases.load()
 
 
 def dci_channel(rng, payload, rnti, e, sigma):
@@ -243,3 +247,20 @@ def test_gate_stop_never_changes_outcome(a_len):
         stopped += early.sum()
         assert (fast.leaves <= full.leaves).all()
     assert stopped > 0
+
+
+# WINNER
+
+@pytest.mark.parametrize("case", WINNER_CASES, ids=[case["kind"] + "-" + str(case["n"]) for case in WINNER_CASES])
+def test_winner_follows_rule(case):
+    """The record matches the winner and stopping rules applied to the trace, on cases where the smallest metric is
+    not on the lowest unfailed path, where two paths tie, where the winner has saturated and where a gate stop
+    follows a frozen leaf."""
+    rnti = tuple(case["rnti"]) if case["mode"] == "PDCCH" else ()
+    att = km.Attempt(case["list_size"], rnti, gate=case["gate"], shadow_margin=case["shadow_margin"])
+    out = km.decode(case["chan"], case["code"], att, trace=True).frame(0)
+    want = kal_winner_cases.expected(case, out)
+    got = {"status": STATUS_NAMES[out["status"]], "path": out["path"], "rnti_idx": out["rnti_idx"],
+           "multi": out["multi"], "abs_metric": out["abs_metric"]}
+    assert got == want
+    assert not out["shadowed"]
