@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import kal_sim
 import kal_model as km
+import kal_winner_cases
 from kal_model.construction import LEAF_FROZEN, MODE_NOCRC, MODE_PBCH, MODE_PDCCH, build_code, custom_code
 from kal_model.packing import read_layouts
 from kal_model.stimulus import codeword, dci_frames, near_pair_channel, noise_channel
@@ -28,6 +29,7 @@ K_MAX_DL = PARAMS["K_MAX_DL"]
 A_MAX_DCI = PARAMS["A_MAX_DCI"]
 SORT_LATENCY = PARAMS["SORT_LATENCY"]
 ABORTED = km.STATUS["ABORTED"]
+GATED = km.STATUS["GATED"]
 HIT = km.STATUS["HIT"]
 WATCHDOG = km.STATUS["WATCHDOG"]
 STATUS_NAMES = {value: name for name, value in km.STATUS.items()}
@@ -240,6 +242,22 @@ def longest_cases():
     return cases
 
 
+def winner_cases():
+    """Stored cases for the winner rule, each checked against the rule on the model's trace before it runs."""
+    cases = []
+    for spec in kal_winner_cases.load():
+        rnti = tuple(spec["rnti"]) if spec["mode"] == "PDCCH" else ()
+        case = Case(f"winner {spec['name']}", spec["code"], spec["chan"], spec["list_size"], rnti, gate=spec["gate"],
+                    shadow_margin=spec["shadow_margin"])
+        rule = kal_winner_cases.expected(spec, case.expected)
+        model = {"status": STATUS_NAMES[case.expected["status"]], "path": case.expected["path"],
+                 "rnti_idx": case.expected["rnti_idx"], "multi": case.expected["multi"],
+                 "abs_metric": case.expected["abs_metric"]}
+        assert model == rule, f"{case.name}: model {model}, rule {rule}"
+        cases.append(case)
+    return cases
+
+
 def op_cycles(log2_n):
     return sum((1 << (log2_n - s)) * 2 * -(-(1 << (s - 1)) // LANES) for s in range(3, log2_n + 1))
 
@@ -407,7 +425,7 @@ def compare(case, traces, result, abort_latency=None):
     if crc_mode:
         checks += [("rnti_idx", result["rnti_idx"], expected["rnti_idx"]),
                    ("shadowed", result["shadowed"], int(expected["shadowed"]))]
-    if want_status == HIT or (crc_mode and expected["leaves"] == case.code.leaves):
+    if want_status == HIT or (crc_mode and (expected["leaves"] == case.code.leaves or want_status == GATED)):
         checks.append(("multi", result["multi"], int(expected["multi"])))
     if want_status == HIT:
         payload = sum(int(b) << i for i, b in enumerate(expected["payload"]))
@@ -471,6 +489,13 @@ async def core_regression(dut):
 @cocotb.test()
 async def core_abort(dut):
     cases = abort_cases()
+    failures, _, _ = await run_cases(dut, cases)
+    report(dut, failures, len(cases))
+
+
+@cocotb.test()
+async def core_winner(dut):
+    cases = winner_cases()
     failures, _, _ = await run_cases(dut, cases)
     report(dut, failures, len(cases))
 
