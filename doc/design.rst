@@ -458,14 +458,14 @@ kal_list reports each leaf's status two cycles after its update. An attempt ends
      - path 0 and its absolute metric
    * - gate exceeded after a leaf other than the last
      - GATED
-     - lowest-index unfailed path, its absolute metric, its lowest alive RNTI, MULTI
+     - smallest-metric unfailed path, its absolute metric, its lowest alive RNTI, MULTI
    * - cycle counter reaches the watchdog bound
      - WATCHDOG
      - leaves and cycles only
 
 A stop is seen in the cycle that a frozen update of the next leaf may be due. That update is then suppressed, so
-the leaf count and the trace end exactly at the stopping leaf. The stop fields come from kal_list's trace of the
-stopping leaf, registered one cycle before its status. ``o_done`` rises the cycle after the end, together with
+the leaf count and the trace end exactly at the stopping leaf. The stop fields come from kal_list's ``o_stop``,
+which it registers together with the status of the stopping leaf. ``o_done`` rises the cycle after the end, together with
 ``o_idle``, and the sorter is flushed in that cycle. The cycle count is the number of cycles from ``i_start`` to
 ``o_done`` (a start in cycle 0 and ``o_done`` in cycle 82 count 82). An abort reaches ``o_done`` in two cycles.
 
@@ -1095,13 +1095,26 @@ has failed. ``o_gate_exceeded`` is set when every unfailed active path has an ab
 which includes the case of no unfailed path. We compare each metric with ``gate - OFFSET`` instead of forming
 each absolute metric, and a gate of 2^20 - 1 is never exceeded because the absolute metric saturates there.
 
-After the last leaf the winner logic runs in two register stages, and ``o_final_valid`` follows the last
-``i_leaf_valid`` by 3 cycles (1 cycle after its ``o_status_valid``).
+Frozen leaves add each path's own penalty after the last sort, so the path order is not the metric order at a
+stop or at the end. We rank the paths in the cycle after every leaf with one 12-bit compare per pair of paths (28
+at L=8), path i ranking ahead of path j on a smaller metric or on an equal one with i < j. Each path's rank row
+is then ANDed with the paths of interest, which gives two one-hot selects without a second compare:
 
-- The winner is the lowest active path that has not failed and has a non-empty mask. Its RNTI index is the
-  lowest set bit of the mask.
-- The attempt is shadowed (NO_HIT with ``shadowed``) if a lower active path passed every unmasked CRC bit,
-  lost its whole mask, and has the winner's decided bits at every chain index below A + 8.
+- the best unfailed path, whose index, lowest alive RNTI, MULTI and absolute metric are registered as ``o_stop``
+  beside ``o_all_failed`` and ``o_gate_exceeded``. The absolute metrics of all paths are formed in parallel with
+  the compares, so the select only picks one. With every path failed it names path 0.
+- the winner, the best path that has not failed and has a non-empty mask.
+
+After the last leaf the winner logic runs in two register stages, and ``o_final_valid`` follows the last
+``i_leaf_valid`` by 3 cycles (1 cycle after its ``o_status_valid``). The ranking sits in the first stage, ahead of
+the select of the winner's decided bits, so the latency is unchanged.
+
+- The winner's RNTI index is the lowest set bit of its mask.
+- The attempt is shadowed (NO_HIT with ``shadowed``) if a path that ranks ahead of the winner passed every
+  unmasked CRC bit, lost its whole mask, has the winner's decided bits at every chain index below A + 8 and meets
+  the margin.
+- Otherwise the attempt is GATED if the winner's metric has saturated at 4,095, because the order of the
+  saturated paths is lost and the absolute metric understated.
 - Otherwise the attempt is HIT if the winner's absolute metric is within the gate, else GATED.
 - ``multi`` is set when more than one path passed or the winner's mask holds more than one RNTI.
 - Without a winner the result is NO_HIT and reports path 0 with its absolute metric.
@@ -1113,7 +1126,7 @@ flight.
 Output                                                  Cycle after ``i_leaf_valid``
 ======================================================  ============================
 ``o_ptr``, ``o_pm``, ``o_active``, ``o_trace_valid``    1
-``o_status_valid``                                      2
+``o_status_valid``, ``o_stop``                          2
 ``o_final_valid`` (last leaf only)                      3
 ======================================================  ============================
 
@@ -1124,7 +1137,9 @@ Concurrent assertions at the end of kal_list check after every leaf that the act
 min(L, valid extensions), that active paths have distinct decided bits, that the active mask is a
 thermometer and that the normalized metrics of the active paths reach 0. A shadow tag per row and stage
 names the write each row holds, and each path carries the tag it expects from its own writes and its
-ancestors. Every pointer of an active path must name a row whose tag matches.
+ancestors. Every pointer of an active path must name a row whose tag matches. Two more check that the winner
+and the stop path have the smallest metric of their kind, the lower index winning a tie, against a copy of the
+metrics taken when they were selected.
 
 The first two invariants, the pointer check and the metric minimum are also proved with SymbiYosys at
 N = 32 and L = 4 (dv/formal). The environment drives one attempt of eight leaves in order, with tree writes

@@ -5,8 +5,10 @@ The architecture was reviewed before design work, independently of its
 drafting and from the requirements and the plan alone. The review worked
 concrete cases through it and reported faults it could show. The table keeps
 each finding with its failing case, its severity, the fix or the reason for
-none, and the test or run that covers it. Rows S1 to S4 are cases the
-specification settles on its own, and they carry the same columns.
+none, and the test or run that covers it. Rows S1 to S5 are cases the
+specification settles on its own, and they carry the same columns. R18 comes
+from a later review of the change of the winner from the lowest-index unfailed
+path to the best-metric one.
 
 .. list-table::
    :header-rows: 1
@@ -101,6 +103,11 @@ specification settles on its own, and they carry the same columns.
      - minor
      - kal_ram_1p registers the read data, so a bank read takes two cycles.
      - test_ram_wrappers.py (two-cycle read), macro read path timed by ``make synth-unit TOP=kal_llr_in``
+   * - R18
+     - L = 8, a failed path at PM 0, unfailed paths 3 and 5 at 3,990 and 4,020, and trailing frozen leaves that add 200 to path 3 and 140 to path 5. Both clip to 4,095, the tie goes to path 3, which is the worse one, and its absolute metric is understated at the gate and in the duplicate compare.
+     - minor
+     - A winner whose metric has saturated at 4,095 makes the attempt GATED.
+     - test_core.py::core_winner and test_model_scl.py::test_winner_follows_rule (a PBCH case whose only unfailed path ends at 4,095 within an open gate), test_list.py (reference rule), mutant row 40
    * - S1
      - Near RNTI: a better path passes every unmasked CRC bit and fails only on the RNTI, while a worse path with the same payload matches a listed RNTI in its masked bits, so a DCI meant for another terminal passes.
      - serious
@@ -121,3 +128,8 @@ specification settles on its own, and they carry the same columns.
      - minor
      - Abort ends the running job and the waiting job as ABORTED, each with its result written, and CTRL.ENABLE reads 1 until every result write has its response.
      - test_top.py::abort_waiting, test_jobq.py::jobq_abort_waiting
+   * - S5
+     - With the best-metric winner, a shadow rule over every path other than the winner lets a worse path shadow it. At SHADOW_MARGIN = 0, which drops the metric condition, a clean frame whose list holds a worse copy of the payload with an error in the masked CRC bits ends NO_HIT.
+     - serious
+     - A shadow path must also rank ahead of the winner (a smaller metric, or an equal one and a lower index), which is what the former condition q < w stood for. At any nonzero margin the metric condition already implies it.
+     - test_model_scl.py::test_clean_frames_hit (clean frames at a margin of 0, which end NO_HIT without the rank condition), test_list.py::near_rnti_shadow and ::near_rnti_margin, mutant row 42

@@ -158,7 +158,10 @@ Only the hardest units have a testbench of their own. The harness tops
      - kal_list (L 8 and N 512, L 4 and N 32)
      - Random attempts of every mode and list size, failed path with another
        RNTI, two RNTIs on two paths, near-RNTI shadow, PBCH seed, early stop
-       and gate, metric and offset saturation, reset.
+       and gate, metric and offset saturation, reset. After every leaf the
+       stop outcome (best unfailed path, its RNTI, MULTI and absolute metric)
+       is checked with the status, and the reference takes the winner and
+       the stop path by metric, the lower index on a tie.
      - 0x4C15, 12 to 19, simulator seed per build, 0x1157 and 0x2A0B
    * - test_core_smoke.py
      - kal_core

@@ -334,11 +334,6 @@ same merged data gives 99.8% / 99.4% with them.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
   has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort and kal_leaf only, on kal_dec and kal_sort before
   their present RTL.
-- The winner of an attempt is the lowest-index unfailed path. Path order is metric order after a non-frozen leaf, but
-  the frozen leaves after it add each path's own metric without a new sort, so with two or more unfailed paths at the
-  end the winner can have the larger metric. A GATED stop can likewise report a path other than the one whose metric
-  stopped it. In 2,400 model frames over repetition, puncturing and shortening no finished frame had two unfailed
-  paths, so the accuracy figures are not expected to move, but the case is not measured.
 - Some meeting points are not checked at the top level in CI. A counter at 65,535 is checked only by counter_saturation
   in test_top_meet.py, which needs 738,700 cycles (609 s in the simulator), so it is skipped unless `KAL_MEET_LONG=1` is
   set. The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, since the ports
