@@ -57,8 +57,8 @@ gls-reset: gls-tools
 	done; \
 	if [[ -n "$$failed" ]]; then echo "gls-reset failed:$$failed"; exit 1; fi
 
-# The PDCCH job of test_gls_top.py on kal_top from RTL with the unit netlists of each group in place of their RTL,
-# or of one group with GROUP=kal_regs,kal_jobq
+# The PDCCH and UCI jobs of test_gls_top.py on kal_top from RTL with the unit netlists of each group in place of their
+# RTL, or of one group with GROUP=kal_regs,kal_jobq
 gls-top: gls-tools
 	@failed=""; \
 	for group in $(or $(GROUP),$(GLS_TOP_GROUPS)); do \

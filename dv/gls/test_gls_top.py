@@ -4,14 +4,16 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import ClockCycles
 
 # kal_gls puts the test and model folders on the path, so it is imported first.
-from kal_gls import CONTROL_FILE, LINT_WAIVERS, REPO, check_parameters, rtl_with_netlists, run_netlist
+from kal_gls import CONTROL_FILE, LINT_WAIVERS, REPO, SEED, check_parameters, rtl_with_netlists, run_netlist
 import kal_sim
 from kal_model import job as J
-from kal_model.job import Candidate, PdcchJob
+from kal_model.encoder import uci_pc_counts
+from kal_model.job import Candidate, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
-from test_top import RNTIS, SCRAMBLE, Scoreboard, post_pdcch, run_and_check, start_env
+from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, junk, post_pdcch, run_and_check, start_env
 
 NETLIST = Path(os.environ.get("KAL_GLS_NETLIST", REPO / "build" / "gls" / "kal_top_flat.v"))
 BUILD_JOBS = int(os.environ.get("KAL_GLS_JOBS", "4"))
@@ -53,11 +55,59 @@ async def pdcch_l8(dut):
     cocotb.log.info(f"design matched the model on attempts {statuses} after {env.cycle} cycles")
 
 
+@cocotb.test()
+async def uci_crc11_crc6(dut):
+    """A CRC-11 UCI job and a CRC-6 job with PC bits, both channel interleaved, under backpressure on m_axis_uci,
+    each packet and result checked bit-exact against the model."""
+    env = await start_env(dut, seed=37, backpressure=0.3)
+    rng = np.random.default_rng(37)
+    board = Scoreboard(env)
+
+    # (tag, A, E) with N from the selection rule
+    jobs = [(0x3101, 200, 700), (0x3102, 17, 250)]
+    assert uci_pc_counts(200, 700) == (0, 0) and uci_pc_counts(17, 250) == (3, 1)
+    packets = []
+    for tag, a, e in jobs:
+        uci = UciJob(tag, random_payload(rng, a), e=e)
+        uci.payload_addr = address_field(env, env.place(uci.pack_payload()))
+        result_addr = env.result_slot(0)
+        uci.result_addr = address_field(env, result_addr)
+        raw = uci.pack(junk(env))
+        expected, bits = J.uci_job(raw, uci.pack_payload())
+        assert expected.status == J.JOB_OK, f"the model rejects UCI A={a} E={e}"
+        board.add(result_addr, expected, f"UCI A={a} E={e}")
+        packets.append((f"UCI A={a} E={e} N={expected.n}", J.uci_beats(bits)))
+        await env.post(1, raw)
+
+    await run_and_check(env, board, 0, len(jobs))
+
+    # UCI packets bit by bit
+    for _ in range(1000):
+        if len(env.uci_frames) >= len(jobs):
+            break
+        await ClockCycles(dut.clk, 8)
+    assert len(env.uci_frames) == len(jobs), f"{len(env.uci_frames)} UCI packets, expected {len(jobs)}"
+    for frame, (label, words) in zip(env.uci_frames, packets):
+        want = b"".join(word.to_bytes(4, "little") for word, _ in words)
+        got = bytes(frame.tdata)
+        assert got == want, f"{label}: packet differs, expected {want.hex()} got {got.hex()}"
+        want_keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
+        assert list(frame.tkeep) == want_keep, f"{label}: tkeep differs, expected {want_keep} got {list(frame.tkeep)}"
+    env.finish()
+    cocotb.log.info(f"design matched the model on {', '.join(label for label, _ in packets)} after {env.cycle} cycles")
+
+
 # RUNNER
 
 
+def test_gls_top_rtl():
+    """The tests on kal_top from RTL, in the model the top-level tests use, so a failure with netlists in place points
+    at a netlist."""
+    kal_sim.run("top", TOP, "test_gls_top", filelists=[TOP], seed=SEED)
+
+
 def test_gls_top():
-    """The test on the flat netlist of the whole block."""
+    """The tests on the flat netlist of the whole block."""
     if not NETLIST.exists():
         pytest.fail(f"{NETLIST} is missing, run make gls-netlist first")
     build_dir = Path(os.environ.get("KAL_GLS_BUILD", REPO / "build" / "gls" / "sim"))
@@ -66,7 +116,7 @@ def test_gls_top():
 
 
 def test_gls_top_units():
-    """The test on kal_top from RTL with the units of KAL_GLS_UNITS replaced by their flat unit netlists."""
+    """The tests on kal_top from RTL with the units of KAL_GLS_UNITS replaced by their flat unit netlists."""
     units = os.environ.get("KAL_GLS_UNITS", "").split()
     if not units:
         pytest.fail("KAL_GLS_UNITS names no unit")
