@@ -72,11 +72,13 @@ gls-top: gls-tools
 	done; \
 	if [[ -n "$$failed" ]]; then echo "gls-top failed:$$failed"; exit 1; fi
 
-# One unit netlist under that unit's own cocotb tests, for example make gls-unit UNIT=kal_regs TEST=test_regs
+# One unit netlist under that unit's own cocotb tests, for example make gls-unit UNIT=kal_regs, which runs test_regs
+# unless TEST names another module. The kal_enc tests drive kal_enc_tb, which is built from RTL around the netlist.
 gls-unit: gls-tools
-	@test -n "$(UNIT)" -a -n "$(TEST)" || { echo "gls-unit: set UNIT and TEST"; exit 1; }
+	@test -n "$(UNIT)" || { echo "gls-unit: set UNIT"; exit 1; }
 	$(MAKE) --no-print-directory $(GLS_DIR)/$(UNIT)_flat.v
-	KAL_GLS_UNIT=$(UNIT) KAL_GLS_TEST=$(TEST) KAL_GLS_NETLIST=$(CURDIR)/$(GLS_DIR)/$(UNIT)_flat.v \
+	KAL_GLS_UNIT=$(UNIT) KAL_GLS_TEST=$(or $(TEST),test_$(UNIT:kal_%=%)) \
+	  KAL_GLS_NETLIST=$(CURDIR)/$(GLS_DIR)/$(UNIT)_flat.v \
 	  $(PYTHON) -m pytest -p no:cacheprovider dv/gls/test_gls_unit.py
 
 # WHOLE-BLOCK NETLIST

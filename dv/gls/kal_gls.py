@@ -94,12 +94,13 @@ def run_netlist(top, test_module, sources, build_dir, label, simulator="verilato
                        replay_env=replay_env)
 
 
-def parameters(top, scopes):
-    """Values of the parameters of each instance in scopes, elaborated by slang from rtl/<top>.f."""
+def parameters(top, scopes, sources=None):
+    """Values of the parameters of each instance in scopes, elaborated by slang from sources, or from rtl/<top>.f
+    when sources is None."""
+    files = ["-f", f"rtl/{top}.f"] if sources is None else list(map(str, sources))
     with tempfile.TemporaryDirectory() as folder:
         out = Path(folder) / "ast.json"
-        command = ["slang", "-q", "--top", top, *map(str, kal_sim.MACRO_MODELS), "-f", f"rtl/{top}.f",
-                   "--ast-json", str(out)]
+        command = ["slang", "-q", "--top", top, *map(str, kal_sim.MACRO_MODELS), *files, "--ast-json", str(out)]
         for scope in scopes:
             command += ["--ast-json-scope", scope]
         subprocess.run(command, check=True, cwd=REPO)
@@ -119,6 +120,15 @@ def check_parameters(units):
         defaults = parameters(unit, [unit])[0]
         if values != defaults:
             raise ValueError(f"{INSTANCES[unit]} has parameters {values}, the {unit} netlist {defaults}")
+
+
+def check_wrapper_parameters(top, instance, unit, sources):
+    """Fails unless the testbench wrapper top instantiates unit, at instance, with the unit's default parameter values,
+    at which its netlist was built."""
+    in_wrapper = parameters(top, [instance], sources)[0]
+    defaults = parameters(unit, [unit], sources)[0]
+    if in_wrapper != defaults:
+        raise ValueError(f"{instance} has parameters {in_wrapper}, the {unit} netlist {defaults}")
 
 
 def rtl_with_netlists(top, units, netlist_dir):
