@@ -1250,16 +1250,26 @@ models or a netlist is missing.
   every register word must return known data. The macro models' assertions are
   rewritten as clocked immediate assertions for Icarus, and a failed one fails
   the run.
-- ``make gls-top`` runs the PDCCH job of ``dv/gls/test_gls_top.py`` on kal_top
-  from RTL with each group of ``GLS_TOP_GROUPS`` replaced by flat unit
-  netlists (``GROUP=kal_regs,kal_jobq`` runs one). The job runs at list size 8
-  with four candidates whose attempts end HIT, NO_HIT, EARLY_STOP and HIT, and
-  it is checked bit exact against the model with the top-level scoreboard.
-  slang first checks that kal_top instantiates each unit at the parameters of
-  its netlist, and lint stays on, so a width mismatch at a netlist port fails
-  the build.
-- ``make gls-unit UNIT=<unit> TEST=<module>`` runs a unit netlist under that
-  unit's own cocotb tests, where they touch ports only.
+- ``make gls-top`` runs the PDCCH and UCI tests of ``dv/gls/test_gls_top.py``
+  on kal_top from RTL with each group of ``GLS_TOP_GROUPS`` replaced by flat
+  unit netlists (``GROUP=kal_regs,kal_jobq`` runs one). The PDCCH job runs at
+  list size 8 with four candidates whose attempts end HIT, NO_HIT, EARLY_STOP
+  and HIT. The UCI test posts two jobs on the low ring, a CRC-11 job (A = 200,
+  E = 700, N = 1024) and a CRC-6 job with three PC bits and n_PC^wm = 1
+  (A = 17, E = 250, N = 256). Both pass through the channel interleaver, and
+  m_axis_uci sees random backpressure. Every result record is checked bit
+  exact against the model with the top-level scoreboard, and each UCI packet is
+  compared with the model's coded bits beat by beat, tkeep included. slang
+  first checks that kal_top instantiates each unit at the parameters of its
+  netlist, and lint stays on, so a width mismatch at a netlist port fails the
+  build. ``test_gls_top_rtl`` in the same file runs both tests on kal_top from
+  RTL, so a failure with netlists in place points at a netlist.
+- ``make gls-unit UNIT=<unit>`` runs a unit netlist under that unit's own
+  cocotb tests (``test_<name>`` unless ``TEST`` names another module), where
+  they touch ports only. test_enc drives kal_enc_tb, which holds the kal_cons
+  RTL and a payload buffer beside kal_enc, so for kal_enc the wrapper is built
+  from RTL around the netlist. slang first checks that the wrapper instantiates
+  kal_enc at the parameters of its netlist.
 - Every gate-level run goes through the runner of the unit tests, so each
   seed has its own folder and a failing seed prints its replay command.
 
@@ -1342,7 +1352,7 @@ so two compile jobs together can take more.
    * - kal_enc
      - 44,653
      - pass
-     - 24 s
+     - 1 min 55 s
      - 0.5 GB
    * - kal_srch
      - 84,250
@@ -1380,36 +1390,50 @@ so two compile jobs together can take more.
      - 1 min 34 s
      - 3.3 GB
 
-Each unit was checked for 8 cycles in reset and 65 cycles after it. The kal_enc
-and kal_list runs first made their netlists, so the whole runs took 1 min 28 s
-and 3 min 6 s, and their peak memory is taken over the whole run, synthesis
-included. The kal_leaf netlist passed the same check in an earlier run. After
-the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
+Each unit was checked for 8 cycles in reset and 65 cycles after it. The kal_list
+run first made its netlist, so the whole run took 3 min 6 s, and its peak memory
+is taken over the whole run, synthesis included. The kal_enc row is the whole
+``make gls-reset UNIT=kal_enc`` run on a netlist already made, beside the layout
+runs and other builds. The kal_leaf netlist passed the same check in an earlier
+run. After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its four
 attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact. It
 took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the earlier
-runs. The build takes almost all of the time, and the simulation itself takes
-2 s or less. Every group except kal_rrec was built with two compile jobs
-(``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after the
-two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``, ``GLS_JOBS=1``)
-in 6 min 44 s at 0.6 GB. The generated functions were split at 5,000 statements
-(``--output-split-cfuncs``) in every group of the table. The kal_cons group row
-is timed from the start of the Verilator build, because that run first made its
-netlists (2 min 37 s), and its peak memory is taken over the whole run,
-synthesis included. The kal_tree build reached its peak of 5.8 GB in Verilator
-itself, and its two compile jobs together stayed below 1.7 GB (sampled every
-3 s). The runs of kal_leaf with kal_enc and of kal_list with kal_rrec, also
-beside the two layout runs, first made the kal_leaf and kal_rrec netlists with
-the flat netlists of their groups (33 s and 2 min 16 s), so their rows are timed
-and measured in the same way as the kal_cons row. The reset check was not run
-again on the kal_leaf and kal_rrec netlists made for these two runs. The PDCCH
-job starts no UCI job, so kal_enc stays idle in it, and the registered lane
-flags of kal_enc_rm have not run at gate level. ``make gls-unit UNIT=kal_enc
-TEST=test_enc`` cannot stand in for it, because test_enc drives the kal_enc_tb
-wrapper. On the bare kal_enc netlist all 10 tests failed on the missing
-``i_pay_wr`` port (the pytest command of that target, with two compile jobs,
-15 min 31 s).
+runs. Only the kal_leaf and kal_enc row comes from a run with the UCI test, in
+which both packets and both result records matched the model within 443 cycles.
+The same two tests passed on kal_top from RTL (``test_gls_top_rtl``), and a copy
+of the UCI test with one expected bit of the CRC-6 packet flipped failed there
+on that packet. The build takes almost all of the time, and the simulation
+itself takes 2 s or less. Every group except kal_rrec was built with two compile
+jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after
+the two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``,
+``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The generated functions were split at
+5,000 statements (``--output-split-cfuncs``) in every group of the table. The
+kal_cons group row is timed from the start of the Verilator build, because that
+run first made its netlists (2 min 37 s), and its peak memory is taken over the
+whole run, synthesis included. The kal_tree build reached its peak of 5.8 GB in
+Verilator itself, and its two compile jobs together stayed below 1.7 GB (sampled
+every 3 s). The run of kal_list with kal_rrec, also beside the two layout runs,
+first made the kal_rrec netlist with the flat netlists of its group (2 min 16
+s), so its row is timed and measured in the same way as the kal_cons row. The
+reset check was not run again on the kal_rrec netlist made for that run. The
+kal_leaf and kal_enc row is the ``make gls-top GROUP=kal_leaf,kal_enc
+GLS_JOBS=2`` run with both flat netlists already made, beside the two layout
+runs and other builds. Its Verilator build took all but a few seconds, and the
+two tests simulated in 1.8 s. The reset check was not run on the kal_leaf
+netlist of this run.
+
+``make gls-unit UNIT=kal_enc`` passed all 10 cocotb tests of test_enc on
+kal_enc_tb built from RTL around the kal_enc netlist (44,653 cells). Its size,
+PC, random, back-to-back, stall, reset, abort, throughput and range-edge jobs
+each compare the packet bit exact with the model, so with the UCI test of
+``make gls-top`` they run the registered lane flags of kal_enc_rm at gate
+level. We ran the pytest command of that target beside the layout runs, with
+one compile job and then two. The stock build, which makes every net public,
+took about 21 min, and the 10 tests simulated in 1 min 46 s. The run after the
+Verilator step peaked at 0.9 GB, and the Verilator step itself was not
+measured. The reduced build at LOG_N_MAX = 9 was not run on a netlist.
 
 .. list-table:: ``make gls-top GROUP=<group>`` with the full-size netlists
    :header-rows: 1
@@ -1424,7 +1448,7 @@ wrapper. On the bare kal_enc netlist all 10 tests failed on the missing
      - 1.5 GB
    * - kal_leaf, kal_enc
      - pass
-     - 5 min 11 s
+     - 7 min 11 s
      - 1.8 GB
    * - kal_sort
      - pass

@@ -293,9 +293,9 @@ same merged data gives 99.8% / 99.4% with them.
   starts, dones and idles, so the check only shows that they are known while the unit is idle after reset.
   test_gls_reset.py counts reset cycles from its own flag rather than from `rst_n`. With the generated functions
   split, the kal_list and kal_rrec group took 5.6 GB in its two compile jobs, and Verilator alone took 5.8 GB on
-  kal_tree (`make gls-top GROUP=kal_tree`). The PDCCH job of `make gls-top` starts no UCI job, so the kal_enc netlist
-  stays idle in its group run, and `make gls-unit UNIT=kal_enc TEST=test_enc` fails on every test because test_enc
-  drives the kal_enc_tb wrapper rather than kal_enc. No gate-level run exercises the encoder.
+  kal_tree (`make gls-top GROUP=kal_tree`). The UCI test of `make gls-top` (a CRC-11 job and a CRC-6 job with PC
+  bits) has run only in the kal_leaf and kal_enc group, and `make gls-unit UNIT=kal_enc` runs test_enc on kal_enc_tb
+  built around the kal_enc netlist.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
