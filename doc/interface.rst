@@ -1068,7 +1068,8 @@ Codes
      - Produced when
    * - 0
      - HIT
-     - The winner passes the CRC and the gate, and no better equal hit exists in the job
+     - The winner passes the CRC and the gate, its metric has not saturated, and no better equal hit exists in the
+       job
    * - 1
      - DUPLICATE
      - A HIT repeats another HIT of the job that is better (section Deduplication)
@@ -1080,7 +1081,7 @@ Codes
      - Every path failed the CRC before the last leaf
    * - 4
      - GATED
-     - The best unfailed metric exceeds the gate, before or at the last leaf
+     - The best unfailed metric exceeds the gate, before or at the last leaf, or the winner's metric has saturated
    * - 5
      - ALL_ZERO
      - Every CCE sum of the candidate is 0

@@ -404,9 +404,9 @@ module kal_list
   end
 
   // STOP OUTCOME
-  // Formed after every leaf beside the status, for an attempt that ends early on it
+  // Formed after every leaf beside the status, for an attempt that ends early on it.
   logic       [   L_MAX-1:0]               stop_select;  // best unfailed path, or path 0 when every path failed
-  logic       [   L_MAX-1:0][OFFSET_W-1:0] path_abs;
+  logic       [   L_MAX-1:0][   ABS_W-1:0] path_abs;
   logic       [   L_MAX-1:0][RNTI_MAX-1:0] stop_alive_term;
   logic       [   L_MAX-1:0][   ABS_W-1:0] stop_abs_term;
   logic       [   L_MAX-1:0][  PATH_W-1:0] stop_path_term;
@@ -420,7 +420,7 @@ module kal_list
     stop_abs_term   = '0;
     stop_path_term  = '0;
     for (int l = 0; l < L; l++) begin
-      path_abs[l] = offset_plus(pm_r[l]);
+      path_abs[l] = ABS_W'(offset_plus(pm_r[l]));
       if (stop_select[l]) begin
         stop_alive_term[l] = (unfailed != '0) ? alive[l] : '0;
         stop_abs_term[l]   = path_abs[l];
@@ -442,11 +442,12 @@ module kal_list
   end
 
   always_ff @(posedge clk) begin
-    if (leaf_d1_r) o_stop <= stop_nxt;
+    if (!rst_n) o_stop <= '0;
+    else if (leaf_d1_r) o_stop <= stop_nxt;
   end
 
   // WINNER, FIRST STAGE
-  // A shadow path must rank ahead of the winner, which the margin alone does not ensure at 0
+  // A shadow path must rank ahead of the winner, which the margin alone does not ensure at 0.
   logic [L_MAX-1:0] win_select;  // winner, or path 0 when nothing passed
   logic [L_MAX-1:0] ahead_of_win;
   logic [L_MAX-1:0] shadow_cand;
@@ -655,35 +656,53 @@ module kal_list
   else $error("normalized metrics do not reach 0");
 
   // Winner and stop path hold the smallest metric of their kind, the lower index winning a tie
-  logic [L_MAX-1:0][PM_W-1:0] rank_pm_r;
-  logic [L_MAX-1:0]           rank_unfailed_r;
-  logic                       rank_stop_r;
+  logic [ L_MAX-1:0][PM_W-1:0] rank_pm_r;
+  logic [ L_MAX-1:0]           rank_unfailed_r;
+  logic [ L_MAX-1:0]           rank_win_ok_r;
+  logic                        rank_stop_r;
+  logic                        rank_last_r;
+  logic [PATH_W-1:0]           rank_stop_path;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) rank_stop_r <= 1'b0;
-    else rank_stop_r <= leaf_d1_r;
+    if (!rst_n) begin
+      rank_stop_r <= 1'b0;
+      rank_last_r <= 1'b0;
+    end else begin
+      rank_stop_r <= leaf_d1_r;
+      rank_last_r <= last_d1_r;
+    end
     if (leaf_d1_r) begin
       rank_pm_r       <= pm_r;
       rank_unfailed_r <= unfailed;
+      rank_win_ok_r   <= win_ok;
     end
   end
+
+  assign rank_stop_path = o_stop.path;
 
   // The index compare is constant for the last path
   // verilator lint_off CMPCONST
   for (genvar l = 0; l < L; l++) begin : g_check_rank
-    assert property (@(posedge clk) disable iff (!rst_n) last_d1_r && win_ok[l] |=> win_pm_r < $past(
-        pm_r[l]
-    ) || (win_pm_r == $past(
-        pm_r[l]
-    ) && win_path_r <= PATH_W'(l)))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rank_last_r && rank_win_ok_r[l] |->
+        win_pm_r < rank_pm_r[l] || (win_pm_r == rank_pm_r[l] && win_path_r <= PATH_W'(l)))
     else $error("winner ranks behind passing path %0d", l);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      rank_stop_r && rank_unfailed_r[l] |-> rank_unfailed_r[o_stop.path] &&
-        (rank_pm_r[o_stop.path] < rank_pm_r[l] || (rank_pm_r[o_stop.path] == rank_pm_r[l] && o_stop.path <= PATH_W'(l))))
+      rank_stop_r && rank_unfailed_r[l] |-> rank_unfailed_r[rank_stop_path] &&
+        (rank_pm_r[rank_stop_path] < rank_pm_r[l] ||
+         (rank_pm_r[rank_stop_path] == rank_pm_r[l] && rank_stop_path <= PATH_W'(l))))
     else $error("stop path ranks behind unfailed path %0d", l);
   end
   // verilator lint_on CMPCONST
+
+  // The winner passes, and path 0 stands in when nothing passed or every path failed
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rank_last_r |-> (win_found_r ? rank_win_ok_r[win_path_r] : win_path_r == '0))
+  else $error("winner path %0d has not passed", win_path_r);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rank_stop_r && rank_unfailed_r == '0 |-> o_stop.path == '0)
+  else $error("stop outcome names path %0d with every path failed", o_stop.path);
 
   // Survivors as the sorter delivers them
   for (genvar r = 0; r < L_MAX; r++) begin : g_check_surv

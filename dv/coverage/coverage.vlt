@@ -1,7 +1,5 @@
 `verilator_config
 
-// Line coverage keeps each always_comb whole, so the winner and RNTI loops of the trace read-out look like one loop.
-
 // The two-port macro model writes its array from both port clocks, as the macro does.
 lint_off -rule MULTIDRIVEN -file "*/dv/sim_models/*"
 

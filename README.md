@@ -90,7 +90,9 @@ Every figure names the make target that measured it. The targets of the requirem
 | Mutants killed (37 rows, one waived as equivalent) | 36 | all but two waived | `mutants` |
 
 The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
-false-detection run draws its near-RNTI attempts from RNTIs that differ from a listed one in the low four bits.
+false-detection run draws its near-RNTI attempts from RNTIs that differ from a listed one in the low four bits. Both
+were run again on the model after the winner became the best-metric unfailed path, with the same figures, and so were
+the near-RNTI and saturated-random runs of the known issues.
 
 `make formal` proves with SymbiYosys, at N=32 and L=4, that after every leaf kal_list holds exactly min(L, distinct
 prefixes) active paths with distinct decision vectors, that every pointer of an active path names a row an ancestor
