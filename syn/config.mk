@@ -40,7 +40,7 @@ export PDN_TCL = $(KALMIA_HOME)/syn/pdn.tcl
 endif
 
 # FLOORPLAN AND TIMING
-# kal_dec has 5,778 ports and little logic, so its die is sized for the pins rather than the cells
+# kal_dec has 5,544 ports and little logic, so its die is sized for the pins rather than the cells
 PNR_UTILIZATION_kal_dec ?= 14
 PNR_PIN_ARGS_kal_dec ?= -min_distance 1 -min_distance_in_tracks
 # Its clock pin, one track from two data pins, left two Metal2 spacing faults, so it gets a stretch of edge alone

@@ -145,7 +145,7 @@ count, unrouted nets, antenna violations, and the worst setup and hold slack at 
 extracted from the routed design. A unit passes with every net routed, no router DRC violation and no negative slack
 at either corner. Antenna violations are reported beside these and do not fail a unit. kal_top itself holds no logic
 besides its units. Placement density is 0.55, global routing keeps a fifth of every routing layer free, and after
-global routing the antennas are repaired again with a 30% ratio margin (`syn/antenna.tcl`). kal_dec has 5,778 ports
+global routing the antennas are repaired again with a 30% ratio margin (`syn/antenna.tcl`). kal_dec has 5,544 ports
 and little logic, so its die is sized for its pins (14% utilization, pins one track apart), and its clock pin sits
 alone in the middle of the left edge with no other pin within 10 um (`syn/clk_pin.tcl`).
 
