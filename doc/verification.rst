@@ -1351,16 +1351,19 @@ after its reliability walk was changed to count down the ranks left. The rows of
 kal_sort, kal_dec and kal_tree, and the ``make gls-top`` rows that name them,
 come from netlists made again from the RTL in which kal_sort registers the
 metrics beside its picks in stage 1 and kal_dec drives the tree op one cycle
-ahead on ``o_pre_op`` into the op register of kal_tree. The netlists of
-kal_regs, kal_jobq and kal_llr_in in the group with kal_dec were made at the
-same time. The kal_enc rows come from the netlist made after kal_enc_rm started
-to register the lane flags and count them a stage later, and the kal_list rows
-from the netlist made after its frozen-leaf differences and offset sums were
-formed beside the minimum compares. The runs of kal_jobq, kal_llr_in, kal_enc,
-kal_srch, kal_cons, kal_rrec, kal_list, kal_tree, kal_sort and kal_dec shared
-the machine with two layout runs, and their wall times do not include synthesis.
-Peak memory is the largest resident set of one process, as GNU time reports it,
-so two compile jobs together can take more.
+ahead on ``o_pre_op`` into the op register of kal_tree. The kal_list and kal_dec
+rows, and the two ``make gls-top`` rows that name them, come from netlists made
+again after kal_list started to rank the paths and register the stop outcome
+(``o_stop``, cleared in reset) and kal_dec started to take it on ``i_stop``. For
+those two group runs the netlists of kal_regs (3,698 cells), kal_jobq,
+kal_llr_in and kal_rrec were made again from the same RTL, and the last three
+have the cell counts of their rows in the reset table. The kal_enc rows come
+from the netlist made after kal_enc_rm started to register the lane flags and
+count them a stage later. The runs of kal_jobq, kal_llr_in, kal_enc, kal_srch,
+kal_cons, kal_rrec, kal_list, kal_tree, kal_sort and kal_dec shared the machine
+with two layout runs, and their wall times do not include synthesis. Peak memory
+is the largest resident set of one process, as GNU time reports it, so two
+compile jobs together can take more.
 
 .. list-table:: ``make gls-reset UNIT=<unit>`` on the full-size netlists
    :header-rows: 1
@@ -1401,9 +1404,9 @@ so two compile jobs together can take more.
      - 7 min 37 s
      - 0.8 GB
    * - kal_list
-     - 81,123
+     - 83,536
      - pass
-     - 28 s
+     - 36 s
      - 1.0 GB
    * - kal_sort
      - 60,969
@@ -1411,7 +1414,7 @@ so two compile jobs together can take more.
      - 18 s
      - 0.7 GB
    * - kal_dec
-     - 3,023
+     - 2,800
      - pass
      - 2 s
      - 0.1 GB
@@ -1422,38 +1425,44 @@ so two compile jobs together can take more.
      - 3.3 GB
 
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The kal_list
-run first made its netlist, so the whole run took 3 min 6 s, and its peak memory
-is taken over the whole run, synthesis included. The kal_enc row is the whole
-``make gls-reset UNIT=kal_enc`` run on a netlist already made, beside the layout
-runs and other builds. The kal_leaf netlist passed the same check in an earlier
-run. After the strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
+and kal_dec rows are ``make gls-reset UNIT=kal_list`` and ``make gls-reset
+UNIT=kal_dec`` on netlists made just before by the netlist rule of the same
+makefile, which runs ``make synth-unit``. That step took 3 min 26 s at 0.6 GB
+for kal_list and 8 s for kal_dec. The kal_enc row is the whole ``make gls-reset
+UNIT=kal_enc`` run on a netlist already made, beside the layout runs and other
+builds. The kal_leaf netlist passed the same check in an earlier run. After the
+strobe fix the kal_regs netlist passed again in 13 s and 0.1 GB.
 
 In every ``make gls-top`` group below that passed, the PDCCH job ended its four
 attempts HIT, NO_HIT, EARLY_STOP and HIT and matched the model bit exact. It
 took 3,321 cycles in the runs with the fixed RTL and 3,314 cycles in the earlier
-runs. Only the kal_leaf and kal_enc row comes from a run with the UCI test, in
-which both packets and both result records matched the model within 443 cycles.
-The same two tests passed on kal_top from RTL (``test_gls_top_rtl``), and a copy
-of the UCI test with one expected bit of the CRC-6 packet flipped failed there
-on that packet. The build takes almost all of the time, and the simulation
-itself takes 2 s or less. Every group except kal_rrec was built with two compile
-jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist made after
-the two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``,
+runs. The kal_leaf and kal_enc row and the rows of the two groups with kal_list
+and kal_dec come from runs with the UCI test, in which both packets and both
+result records matched the model within 443 cycles. The same two tests passed on
+kal_top from RTL (``test_gls_top_rtl``), last on the RTL of those two groups,
+and a copy of the UCI test with one expected bit of the CRC-6 packet flipped
+failed there on that packet. The build takes almost all of the time, and the
+simulation itself takes about 2 s. Every group except kal_rrec was built with
+two compile jobs (``GLS_JOBS=2``). Before its group run, the kal_llr_in netlist
+made after the two-stage CCE-sum read also passed alone (``GROUP=kal_llr_in``,
 ``GLS_JOBS=1``) in 6 min 44 s at 0.6 GB. The generated functions were split at
 5,000 statements (``--output-split-cfuncs``) in every group of the table. The
 kal_cons group row is timed from the start of the Verilator build, because that
 run first made its netlists (2 min 37 s), and its peak memory is taken over the
 whole run, synthesis included. The kal_tree build reached its peak of 5.8 GB in
 Verilator itself, and its two compile jobs together stayed below 1.7 GB (sampled
-every 3 s). The run of kal_list with kal_rrec, also beside the two layout runs,
-first made the kal_rrec netlist with the flat netlists of its group (2 min 16
-s), so its row is timed and measured in the same way as the kal_cons row. The
-reset check was not run again on the kal_rrec netlist made for that run. The
-kal_leaf and kal_enc row is the ``make gls-top GROUP=kal_leaf,kal_enc
-GLS_JOBS=2`` run with both flat netlists already made, beside the two layout
-runs and other builds. Its Verilator build took all but a few seconds, and the
-two tests simulated in 1.8 s. The reset check was not run on the kal_leaf
-netlist of this run.
+every 3 s). The kal_list and kal_rrec row is the ``make gls-top
+GROUP=kal_list,kal_rrec GLS_JOBS=2`` run, and the kal_regs, kal_jobq, kal_llr_in
+and kal_dec row is the ``make gls-top GROUP=kal_regs,kal_jobq,kal_llr_in,kal_dec
+GLS_JOBS=2`` run after it. Both ran one after the other beside the two layout
+runs and formal runs, on unit netlists already made. Their times include making
+the flat netlists from them (1 min 4 s and 23 s), and the two tests simulated in
+2.2 s and 1.5 s. The reset check was not run on the kal_rrec, kal_regs, kal_jobq
+and kal_llr_in netlists of these runs. The kal_leaf and kal_enc row is the
+``make gls-top GROUP=kal_leaf,kal_enc GLS_JOBS=2`` run with both flat netlists
+already made, beside the two layout runs and other builds. Its Verilator build
+took all but a few seconds, and the two tests simulated in 1.8 s. The reset
+check was not run on the kal_leaf netlist of this run.
 
 ``make gls-unit UNIT=kal_enc`` passed all 10 cocotb tests of test_enc on
 kal_enc_tb built from RTL around the kal_enc netlist (44,653 cells). Its size,
@@ -1475,7 +1484,7 @@ measured. The reduced build at LOG_N_MAX = 9 was not run on a netlist.
      - Peak memory
    * - kal_regs, kal_jobq, kal_llr_in, kal_dec
      - pass
-     - 5 min 26 s
+     - 5 min 59 s
      - 1.5 GB
    * - kal_leaf, kal_enc
      - pass
@@ -1487,8 +1496,8 @@ measured. The reduced build at LOG_N_MAX = 9 was not run on a netlist.
      - 1.4 GB
    * - kal_list, kal_rrec
      - pass
-     - 6 min 55 s
-     - 3.2 GB
+     - 10 min 23 s
+     - 3.1 GB
    * - kal_rrec
      - pass
      - 15 min 13 s
@@ -1512,9 +1521,9 @@ does not help. ``dv/gls/kal_gls.py`` now passes ``--output-split-cfuncs 5000``
 to every gate-level Verilator build. With it no compiler of the builds up to
 then went above 3.1 GB, and the two compile jobs of the kal_list and kal_rrec
 build together reached 5.6 GB (sampled every 3 s). In the run with the kal_list
-netlist made after the frozen-leaf change they reached 5.5 GB, sampled in the
-same way, and its largest process reached 3.2 GB. The Verilator step of that run
-stayed below 3.0 GB in the samples, so that peak was most likely one compiler.
+netlist that ranks the paths they again reached 5.6 GB, sampled in the same way.
+Its largest process reached 3.1 GB, and the samples put that peak in one
+compiler, with the Verilator step at 2.9 GB.
 
 Not run in CI
 -------------
