@@ -1245,10 +1245,16 @@ until it is taken out of the table. The cause of each row is written to
   fail on the final status. Row 42 turns the shadow rank condition around,
   and random_attempts, near_rnti_shadow and near_rnti_margin fail on the
   final status.
-- Row 41 survived. It sets every bit of ``best_unfailed`` before the loop
-  that writes bits 0 to L-1 of it, and the stop outcome reads only those
-  bits, so we expect no output to change at any L. The row is neither
-  waived nor proved equivalent yet, so the mutant run fails on it.
+- Row 41 survived and is waived as equivalent in ``dv/mutants/waived.csv``.
+  It sets every bit of ``best_unfailed`` before the loop that writes bits 0
+  to L-1 of it, and the stop outcome reads only those bits. At L = 8 the
+  loop writes every bit. At L = 4 and LOG_N_MAX = 5 we read the original
+  and the mutated kal_list into Yosys (``read_slang``, ``prep -flatten``,
+  ``opt``), listed ``best_unfailed`` and ``stop_select`` as unmatched, and
+  ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+  ``equiv_status -assert`` proved all 8,698 matched signals equal. An eqy
+  run of the same pair did not get past its partition step in 60 minutes.
+  This is the second of the two waivers that the table allows.
 
 Rows 1 to 38 have not been run since kal_list took over the path ranking. In
 their last run before it, every row other than row 21 was killed by its test.
