@@ -1252,8 +1252,8 @@ until it is taken out of the table. The cause of each row is written to
   and the mutated kal_list into Yosys (``read_slang``, ``prep -flatten``,
   ``opt``), listed ``best_unfailed`` and ``stop_select`` as unmatched, and
   ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
-  ``equiv_status -assert`` proved all 8,698 matched signals equal. An eqy
-  run of the same pair did not get past its partition step in 60 minutes.
+  ``equiv_status -assert`` proved all 8,698 matched signals equal. Two eqy
+  runs, on this pair before the stop outcome got its reset, did not finish.
   This is the second of the two waivers that the table allows.
 
 Rows 1 to 38 have not been run since kal_list took over the path ranking. In
