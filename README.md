@@ -154,9 +154,9 @@ ports see the clock as the flops do. Every unit boundary has one hold budget. An
 clock edge (0.1 ns minimum output delay against the 0.1 ns hold uncertainty), and an input is assumed to change no
 earlier than that edge (0 ns minimum input delay), so a path between two units pays its hold guard once, in the
 receiving unit. The maximum port delays are 2.0 ns and the setup uncertainty 0.3 ns. Every unit repairs hold to a
-0.1 ns margin (HOLD_SLACK_MARGIN) except kal_enc, which repairs to 0.2 ns. The flow repairs hold for the last time
-after global routing, and in kal_llr_in two address pins of the SRAM macro lost 0.15 ns of hold slack between that
-repair and the routed design, so kal_enc, the other unit with an SRAM macro, has the larger margin.
+0.1 ns margin (HOLD_SLACK_MARGIN) except kal_llr_in and kal_enc, the two units with an SRAM macro, which repair to
+0.2 ns. The flow repairs hold for the last time after global routing, and in kal_llr_in's second run two address pins
+of the SRAM macro lost 0.15 ns of hold slack between that repair and the routed design.
 
 `syn/cts_report.tcl` prints the clock insertion delay and skew of each unit after clock-tree synthesis, and
 `make hold-cause UNIT=<unit>` splits the hold endpoints below the margin on the tree before hold repair into those
@@ -218,14 +218,15 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 |---|---|---|---|---|---|---|---|---|---|
 | kal_regs | full | 5,964 | 83,274 | +3.359 / +0.347 ns | +5.559 / +0.078 ns | 0 | 0 | 0 | pass |
 | kal_jobq | full | 39,621 | 702,111 | +1.446 / +0.285 ns | +4.454 / +0.085 ns | 0 | 0 | 0 | pass |
-| kal_llr_in | full | 33,575 | 551,735 | +0.609 / +0.034 ns | +4.387 / **-0.043** ns | 0 | 0 | 0 | miss |
+| kal_llr_in | full | 37,610 | 617,411 | +0.605 / +0.084 ns | +4.378 / +0.028 ns | 0 | 0 | 0 | pass |
 | kal_srch | ATTEMPTS=12 | 41,000 | 597,409 | +0.971 / +0.295 ns | +4.675 / +0.058 ns | 0 | 0 | 0 | pass |
 | kal_leaf | full | 27,937 | 343,196 | +1.425 / +0.259 ns | +5.480 / +0.053 ns | 0 | 0 | 0 | pass |
 
-kal_llr_in misses fast-corner hold on two address pins of its SRAM macro, by 0.043 ns on `A_ADDR[5]` and 0.01 ns on
-`A_ADDR[8]`, both driven from `u_norm.o_ram_addr` through one buffer. After global routing its worst hold slack was
-+0.104 ns and its worst setup slack +0.74 ns, where its first run had -0.33 ns. That was its second run under the
-present constraints, so the miss is listed with these figures (Known issues). kal_jobq's run is its first on its RTL
+kal_llr_in passes in its third run, the first with the 0.2 ns hold margin. Hold repair inserted 4,444 buffers, where
+its second run with the 0.1 ns margin needed 427 and missed fast-corner hold by 0.043 ns on two address pins of the
+SRAM macro (33,575 cells, slow +0.609 / +0.034 ns, fast +4.387 / -0.043 ns). After global routing the third run had
++0.592 ns of setup slack. Its worst fast-corner hold path now ends on a data pin of the SRAM macro, from
+`u_bank.beat_data_r[5]`. kal_jobq's run is its first on its RTL
 after the deadline and bank-lock fixes. Its run before those fixes had also passed (39,905 cells, slow +1.068 /
 +0.287 ns, fast +5.216 / +0.079 ns). kal_dec passed (6,831 cells, slow +2.425 / +0.122 ns, fast +5.289 / +0.055 ns)
 on its RTL before it gave kal_tree the op fields one cycle ahead, so that run no longer counts. A run on its present
@@ -235,8 +236,8 @@ under the present constraints was made on its RTL before the metric select moved
 (Known issues).
 
 kal_jobq took 1 h 33 min from synthesis to the final report and kal_srch 2 h 0 min, side by side with 4 cores each and
-with simulation and synthesis builds of other work beside them. kal_llr_in took 1 h 30 min beside kal_srch and then
-kal_enc. kal_dec's earlier run reached 0 detailed-routing violations in 14 iterations from 5,271, and two antenna repair
+with simulation and synthesis builds of other work beside them. kal_llr_in's third run took 1 h 50 min beside a run of
+kal_enc and simulation, synthesis and gate-level builds. kal_dec's earlier run reached 0 detailed-routing violations in 14 iterations from 5,271, and two antenna repair
 rounds removed the 7 antenna violations it left. kal_regs took 32 min, with 183 hold buffers where its former run
 needed 993, and 6 detailed-routing iterations from 4,473 violations. kal_leaf's detailed routing reached 0 in 5
 iterations from 19,197, and one antenna repair round removed its 2. It took 2 h 47 min beside kal_sort's run and
@@ -269,7 +270,12 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   later, had -0.039 ns of setup slack after global routing on the step counter of kal_enc_rm into the lane count, and
   it was stopped in detailed routing because that RTL had changed. A run on the present RTL with the 0.2 ns hold
   margin had +0.028 ns of setup and +0.201 ns of hold slack after global routing, with 1,249 hold buffers, and its
-  first detailed-routing iteration ended with 48,603 violations. It had no result when the runs were stopped. The
+  first detailed-routing iteration ended with 48,603 violations. It had no result when the runs were stopped. A run
+  with its core at 33% utilization had +0.029 ns of setup slack after global routing, with 1,185 hold buffers, and its
+  first detailed-routing iteration ended with 48,537 violations (21,537 Metal2 spacing and 19,321 Metal2 short), as
+  many as at 40%. It was stopped in the second iteration so that kal_dec could be laid out. The placement density
+  (PLACE_DENSITY 0.55) and not the core size sets how closely the placer packs the cells, so a larger core alone
+  leaves the local congestion as it was, and kal_sort's core at 33% is expected to route no better. The
   flops that drive the SRAM macro inputs of kal_llr_in and kal_enc miss slow-corner hold by 0.60 to 0.74 ns before
   clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closes.
 - kal_list's metric and offset flops (pm_r, offset_r) end both long paths through the frozen-leaf minimum and short
@@ -296,8 +302,9 @@ same merged data gives 99.8% / 99.4% with them.
   test_gls_reset.py counts reset cycles from its own flag rather than from `rst_n`. With the generated functions
   split, the kal_list and kal_rrec group took 5.6 GB in its two compile jobs, and Verilator alone took 5.8 GB on
   kal_tree (`make gls-top GROUP=kal_tree`). The UCI test of `make gls-top` (a CRC-11 job and a CRC-6 job with PC
-  bits) has run only in the kal_leaf and kal_enc group, and `make gls-unit UNIT=kal_enc` runs test_enc on kal_enc_tb
-  built around the kal_enc netlist.
+  bits) has run in the kal_leaf and kal_enc group and in the two groups that hold kal_list and kal_dec, and the other
+  groups have run the PDCCH job only. `make gls-unit UNIT=kal_enc` runs test_enc on kal_enc_tb built around the
+  kal_enc netlist.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
