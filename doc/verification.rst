@@ -1095,6 +1095,12 @@ RTL modules, so the RTL carries none of them.
      - the metric offset at 2^20 - 1
    * - list_two_rntis_two_paths
      - after the last leaf, two unfailed paths alive for disjoint RNTIs
+   * - list_winner_not_lowest
+     - a HIT or GATED winner that is not the lowest-index passing path
+   * - list_winner_saturated
+     - a GATED final outcome whose winner's metric is 4,095 (R18)
+   * - list_gated_stop_not_lowest
+     - a gated stop whose best unfailed path is not the lowest-index one
    * - sort_list2, sort_list4, sort_list8
      - a leaf sorted at each list size
    * - sort_metric_tie
