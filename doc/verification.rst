@@ -69,7 +69,9 @@ Gold sequence, rate matching in all three modes, polar encoding, PBCH through
 ``nrBCH`` and ``nrBCHDecode``, and the floating-point decoder against
 ``nrPolarDecode`` at list size 1. ``test_model_scl.py`` checks the fixed-point
 rules by hand-worked cases (normalization, saturation, repetition order, the
-nonzero count, near RNTIs, the gate). ``test_job_model.py`` checks the job
+nonzero count, near RNTIs, the gate), and its winner test recomputes each
+stored winner case's outcome from the model's trace by the written rule.
+``test_job_model.py`` checks the job
 model against the register header and py3gpp.
 
 Unit tests
@@ -175,8 +177,13 @@ Only the hardest units have a testbench of their own. The harness tops
        ties, saturation, NOCRC K = 1 to 4, PBCH), abort at seven points,
        latency, and the longest attempt at N = 512 (NOCRC with every leaf
        non-frozen at K = 128 and 164, even, odd and random leaves) against
-       the cycle estimate and the watchdog bound.
-     - 0xC0DE, 0xAB0, 0x1A7, 0x5120
+       the cycle estimate and the watchdog bound. The five stored cases of
+       ``dv/tests/cases/winner.json`` run as core_winner: two unfailed paths
+       that trailing frozen leaves reorder, a tie on the smallest metric, a
+       PBCH winner saturated at 4,095 within an open gate, and two gated
+       stops whose best path is not the lowest-index one. Each case's
+       property is asserted on the model's trace before it runs.
+     - 0xC0DE, 0xAB0, 0x1A7, 0x5120, stored cases
    * - test_core_bound.py
      - kal_core_formal (L 4 and N 32)
      - Random codes, attempt parameters, channel LLRs, aborts and resets
