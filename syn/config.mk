@@ -49,7 +49,8 @@ PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
 # iteration ended with 46,611 violations, so its core is sized for kal_leaf's pin density per um2 of core
 PNR_UTILIZATION_kal_sort ?= 33
 # kal_enc's first detailed-routing iteration at 40% ended with 48,603 violations, as many as kal_sort's, so its core
-# gets kal_sort's utilization
+# gets kal_sort's utilization. At 33% it ended with 48,537, because PLACE_DENSITY and not the core size sets how
+# closely its cells are packed, so the larger core only leaves room to spread them.
 PNR_UTILIZATION_kal_enc ?= 33
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
 export PLACE_PINS_ARGS = $(PNR_PIN_ARGS_$(UNIT))

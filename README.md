@@ -275,7 +275,13 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   first detailed-routing iteration ended with 48,537 violations (21,537 Metal2 spacing and 19,321 Metal2 short), as
   many as at 40%. It was stopped in the second iteration so that kal_dec could be laid out. The placement density
   (PLACE_DENSITY 0.55) and not the core size sets how closely the placer packs the cells, so a larger core alone
-  leaves the local congestion as it was, and kal_sort's core at 33% is expected to route no better. The
+  leaves the local congestion as it was, and kal_sort's core at 33% is expected to route no better. A read of that
+  run's global routing found the congestion in one block of about 750 x 400 um that holds most of the 512-bit
+  codeword register, the per-lane 512:1 selects of the rate matcher and the butterfly, where Metal2 and Metal3 carry
+  55% and 54% of their tracks against 20% and 24% on Metal4 and Metal5. In that read a global route with a larger
+  share of Metal2 and Metal3 held back (0.50 and 0.40 against the 0.20 of `syn/fastroute.tcl`) took 24% of the
+  Metal2 demand to Metal4 and Metal5 with no overflow, which, with a lower placement density, is the likely way to
+  route kal_enc. Neither is allowed by the present layout settings, and detailed routing was not tried with them. The
   flops that drive the SRAM macro inputs of kal_llr_in and kal_enc miss slow-corner hold by 0.60 to 0.74 ns before
   clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closes.
 - kal_list's metric and offset flops (pm_r, offset_r) end both long paths through the frozen-leaf minimum and short
