@@ -281,7 +281,7 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   55% and 54% of their tracks against 20% and 24% on Metal4 and Metal5. In that read a global route with a larger
   share of Metal2 and Metal3 held back (0.50 and 0.40 against the 0.20 of `syn/fastroute.tcl`) took 24% of the
   Metal2 demand to Metal4 and Metal5 with no overflow, which, with a lower placement density, is the likely way to
-  route kal_enc. Neither is allowed by the present layout settings, and detailed routing was not tried with them. The
+  route kal_enc. Neither is in the present layout settings, and detailed routing was not tried with them. The
   flops that drive the SRAM macro inputs of kal_llr_in and kal_enc miss slow-corner hold by 0.60 to 0.74 ns before
   clock-tree synthesis (`make synth-unit TOP=kal_llr_in` and `TOP=kal_enc`), which the flow's hold repair closes.
 - kal_list's metric and offset flops (pm_r, offset_r) end both long paths through the frozen-leaf minimum and short
