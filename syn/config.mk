@@ -23,6 +23,9 @@ export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(UNIT))
 # kal_srch keeps its hit table in flops, one entry per attempt, which the flow's memory guard counts as a 16 x 961
 # memory at ATTEMPTS 12
 PNR_MEMORY_MAX_BITS_kal_srch ?= 16384
+# kal_crc in kal_list looks up its CRC generator rows and PDCCH seeds in five constant tables of 256 x 24 bits, which
+# the guard counts as memories although they map to logic
+PNR_MEMORY_MAX_BITS_kal_list ?= 8192
 export SYNTH_MEMORY_MAX_BITS = $(or $(PNR_MEMORY_MAX_BITS_$(UNIT)),4096)
 
 # SRAM MACROS
