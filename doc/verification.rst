@@ -1155,13 +1155,12 @@ RTL modules, so the RTL carries none of them.
    * - enc_out_long_stall
      - the UCI stream stalled for 64 cycles (R6)
 
-The last run merged 97 runs, and every test passed. The two collision runs of
+The last run merged 98 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
-The kal_cons exclusions of that run still named the lines from before
-count_down() was added, so they left out five lines of it and counted a line
-of a constant function (199/200 lines, 3332/3341 in all). The figures below
+That run counted the three return arms of offset_plus() in kal_list, which
+Verilator never counts (253/258 lines, 3363/3373 in all). The figures below
 come from the same merged data checked again by ``dv/coverage/check.py`` with
-the corrected exclusions. Every file not listed below is at 100 % of both.
+those lines excluded. Every file not listed below is at 100 % of both.
 
 .. list-table::
    :header-rows: 1
@@ -1172,25 +1171,25 @@ the corrected exclusions. Every file not listed below is at 100 % of both.
      - Branches
      - Not reached
    * - kal_dec.sv
-     - 267/270
-     - 116/119
+     - 248/251
+     - 100/103
      - saturation of the cycle count, the frozen-run counter at its limit
    * - kal_jobq.sv
      - 323/324
      - 110/111
      - job cycle count at its limit
    * - kal_list.sv
-     - 207/210
-     - 78/81
-     - saturation of the survivor offset, a frozen leaf with no active path,
-       winner absolute metric above 2^20 - 1
+     - 253/255
+     - 92/94
+     - a frozen leaf with no active path, winner absolute metric above
+       2^20 - 1
    * - kal_srch_issue.sv
      - 113/114
      - 77/78
      - a job with an empty candidate list
    * - total
-     - 3336/3344 (99.8 %)
-     - 1337/1345 (99.4 %)
+     - 3363/3370 (99.8 %)
+     - 1335/1342 (99.5 %)
      -
 
 Every cover point above was hit at least once in that run.
