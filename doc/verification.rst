@@ -1268,8 +1268,8 @@ until it is taken out of the table. The cause of each row is written to
   runs, on this pair before the stop outcome got its reset, did not finish.
   This is the second of the two waivers that the table allows.
 
-Rows 1 to 38 have not been run since kal_list took over the path ranking. In
-their last run before it, every row other than row 21 was killed by its test.
+In the last CI run all 40 rows ran on the RTL with the path ranking. Rows 21
+and 41 survived and are waived, and every other row was killed by its test.
 
 Gate-level simulation
 ---------------------
