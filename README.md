@@ -46,8 +46,8 @@ multiply driven net), `formal` and `mutants`, and it fails when any of them fail
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
 On a fresh clone, with the virtual environment and the ccache folder created from scratch, the last `.ci/run` passed
-in 25 min 12 s on an 8-core machine of 24 GiB that was also running two layouts and gate-level runs (235 pytest
-nodes in 23 min 35 s, one of them skipped, `make ci` done after 24 min 56 s). Without other load an earlier version with 180 nodes took 14 min
+in 19 min 12 s on an 8-core machine of 24 GiB that was also running a layout (241 pytest nodes in 18 min 7 s, one of
+them skipped, `make ci` done after 18 min 45 s). Without other load an earlier version with 180 nodes took 14 min
 50 s.
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
@@ -82,14 +82,17 @@ Every figure names the make target that measured it. The targets of the requirem
 |---|---|---|---|
 | Longest attempt, N=512, L=8, eight RNTIs, A from 12 to 140 | 649 cycles | 1,200 | `test` |
 | Noise-only average, same settings, A=40 / A=140 | 481 / 579 cycles | 600 | `test` |
-| 48 attempts, from the slot's last LLR beat to the first result beat | 31,407 cycles | 67,200 | `test` |
+| 48 attempts, from the slot's last LLR beat to the first result beat | 31,409 cycles | 67,200 | `test` |
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
-| RTL line and branch coverage, 44 cover points all hit | 99.8% / 99.4% | 90% | `coverage` |
-| Mutants killed (37 rows, one waived as equivalent) | 36 | all but two waived | `mutants` |
+| RTL line and branch coverage, 47 cover points all hit | 99.8% / 99.5% | 90% | `coverage` |
+| Mutants killed (40 rows, two waived as equivalent) | 38 | all but two waived | `mutants` |
 
-The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
+The cycle figures are those that the tests of `make test` printed in the last `make ci` run, on its coverage builds.
+The winner's metric compare sits in the first of the two winner stages, so the attempt latency did not change. The
+capacity figure was 31,407 cycles in the last run before the winner change, and the cause of the two cycles was not
+looked into. The accuracy runs use 20,000 frames per point with the reset values METRIC_THR = 512 and SHADOW_MARGIN = 16. The
 false-detection run draws its near-RNTI attempts from RNTIs that differ from a listed one in the low four bits. Both
 were run again on the model after the winner became the best-metric unfailed path, with the same figures, and so were
 the near-RNTI and saturated-random runs of the known issues.
