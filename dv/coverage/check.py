@@ -60,13 +60,25 @@ def read_exclusions(problems):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        fields = text.split(None, 2)
-        if len(fields) < 3 or not re.fullmatch(r"\d+(-\d+)?", fields[1]):
-            problems.append(f"exclusions.txt:{number}: needs a file, a line or range, and a reason")
+        match = re.fullmatch(r'(\S+)\s+((\d+)(?:-(\d+))?)\s+"([^"]+)"\s+(\S.*)', text)
+        if not match:
+            problems.append(f"exclusions.txt:{number}: needs a file, a line or range, the quoted text of its first "
+                            "line, and a reason")
             continue
-        first, _, last = fields[1].partition("-")
-        exclusions.append(dict(file=fields[0], first=int(first), last=int(last or first), reason=fields[2],
-                               line=number, used=False))
+        path, span, first, last, anchor, reason = match.groups()
+        first, last = int(first), int(last or first)
+
+        # Anchor on the first line
+        source = REPO / path
+        lines = source.read_text().splitlines() if source.is_file() else []
+        if not 1 <= first <= last <= len(lines):
+            problems.append(f"exclusions.txt:{number}: {path} {span} is not a range of lines of an existing file")
+            continue
+        if lines[first - 1].strip() != anchor:
+            problems.append(f'exclusions.txt:{number}: {path} {span} should start with "{anchor}" but line {first} '
+                            f'holds "{lines[first - 1].strip()}"')
+            continue
+        exclusions.append(dict(file=path, first=first, last=last, reason=reason, line=number, used=False))
     return exclusions
 
 
