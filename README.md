@@ -295,10 +295,10 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   difference and the survivor valid reach the flops through a few gates, and the compare and select cannot be made
   that short. The list update must complete in the cycle of its leaf, so the two cannot be split without a cycle
   more per leaf.
-- Coverage exclusions in `dv/coverage/exclusions.txt` name lines by number, and nothing checks that a range still
-  holds what its reason names. After the count-down function was added to kal_cons, the last coverage run left out five
-  of its lines and counted a line of a constant function. The ranges were corrected by hand after that run, and the
-same merged data gives 99.8% / 99.4% with them.
+- Coverage exclusions in `dv/coverage/exclusions.txt` still name lines by number. The coverage check compares the
+  first line of each range with the text quoted in its entry and fails when they differ, so an RTL edit above a range
+  is caught, but the range must be moved by hand. Only the first line is compared, so an edit inside a range that
+  changes its length, or one that leaves the reason untrue, is not caught.
 - Layout runs are slow whenever they share the machine. In the first runs, beside gate-level builds, the first
   detailed-routing iteration of kal_regs took 34 minutes; alone it took 4 min 40 s. With four layouts at once kal_leaf
   took 2 h 28 min from synthesis to the final report.
