@@ -43,8 +43,10 @@ export PDN_TCL = $(KALMIA_HOME)/syn/pdn.tcl
 endif
 
 # FLOORPLAN AND TIMING
-# kal_dec has 5,544 ports and little logic, so its die is sized for the pins rather than the cells
-PNR_UTILIZATION_kal_dec ?= 14
+# kal_dec has 5,544 ports and little logic, so its die is sized for the pins rather than the cells. At 14% its
+# smaller logic left 6,051 pin slots for 5,543 pins, and global routing overflowed at the ports once the antenna diodes
+# were placed, so the die is about 15% wider.
+PNR_UTILIZATION_kal_dec ?= 10
 PNR_PIN_ARGS_kal_dec ?= -min_distance 1 -min_distance_in_tracks
 # Its clock pin, one track from two data pins, left two Metal2 spacing faults, so it gets a stretch of edge alone
 PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
