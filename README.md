@@ -149,8 +149,10 @@ extracted from the routed design. A unit passes with every net routed, no router
 at either corner. Antenna violations are reported beside these and do not fail a unit. kal_top itself holds no logic
 besides its units. Placement density is 0.55, global routing keeps a fifth of every routing layer free, and after
 global routing the antennas are repaired again with a 30% ratio margin (`syn/antenna.tcl`). kal_dec has 5,544 ports
-and little logic, so its die is sized for its pins (14% utilization, pins one track apart), and its clock pin sits
-alone in the middle of the left edge with no other pin within 10 um (`syn/clk_pin.tcl`).
+and little logic, so its die is sized for its pins (10% utilization, pins one track apart), and its clock pin sits
+alone in the middle of the left edge with no other pin within 10 um (`syn/clk_pin.tcl`). The flow's memory guard
+counts kal_srch's hit table, a flop array, and five constant tables of 256 x 24 bits in kal_list's kal_crc, which map
+to logic, so those two units have a larger SYNTH_MEMORY_MAX_BITS.
 
 The SDC measures every port delay against the clock pin of one of the unit's flops, so after clock-tree synthesis the
 ports see the clock as the flops do. Every unit boundary has one hold budget. An output changes no earlier than the
