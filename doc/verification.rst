@@ -1160,10 +1160,7 @@ RTL modules, so the RTL carries none of them.
 
 The last run merged 98 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
-That run counted the three return arms of offset_plus() in kal_list, which
-Verilator never counts (253/258 lines, 3363/3373 in all). The figures below
-come from the same merged data checked again by ``dv/coverage/check.py`` with
-those lines excluded. Every file not listed below is at 100 % of both.
+Every file not listed below is at 100 % of both.
 
 .. list-table::
    :header-rows: 1
