@@ -234,9 +234,17 @@ SRAM macro (33,575 cells, slow +0.609 / +0.034 ns, fast +4.387 / -0.043 ns). Aft
 `u_bank.beat_data_r[5]`. kal_jobq's run is its first on its RTL
 after the deadline and bank-lock fixes. Its run before those fixes had also passed (39,905 cells, slow +1.068 /
 +0.287 ns, fast +5.216 / +0.079 ns). kal_dec passed (6,831 cells, slow +2.425 / +0.122 ns, fast +5.289 / +0.055 ns)
-on its RTL before it gave kal_tree the op fields one cycle ahead, so that run no longer counts. A run on its present
-RTL had +2.224 ns of setup and +0.100 ns of hold slack after global routing, and it was still in detailed routing (346
-violations in the 12th iteration) when the runs were stopped. kal_sort's one run
+on its RTL before it gave kal_tree the op fields one cycle ahead, so that run no longer counts, and neither does a
+later run that was still in detailed routing when it was stopped.
+
+kal_list and kal_dec changed again with the best-metric winner, which moved the stop outcome from kal_dec into
+kal_list. kal_dec's first run on that RTL, at 14% utilization, stopped in global routing (GRT-0232) after the antenna
+repair had placed 313 diodes at its ports, where its 5,543 pins took 6,051 pin slots. Its second run, at 10%, had
++2.574 ns of setup slack after global routing. kal_list's first start stopped in synthesis at the flow's memory guard
+(see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
+through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
+buffers. Both runs were still in detailed routing when the runs were stopped, with no result (Known issues). kal_sort's
+one run
 under the present constraints was made on its RTL before the metric select moved to stage 2 and had no result
 (Known issues).
 
@@ -256,13 +264,14 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 ## Known issues
 
-- Release 1.0 is not named, because kal_llr_in misses the layout sign-off after its two runs under the present
-  constraints. Its second run misses fast-corner hold by 0.043 ns on an address pin of its SRAM macro (slow +0.609 /
-  +0.034 ns, fast +4.387 / -0.043 ns, no DRC, unrouted net or antenna violation, `make pnr UNIT=kal_llr_in`). Its first
-  run had left -0.33 ns of setup slack after global routing on the CCE-sum read, which is now split into two registered
-  stages. The flow repairs hold for the last time after global routing, where the unit had +0.104 ns. kal_regs,
-  kal_jobq, kal_srch and kal_leaf pass. kal_dec, kal_sort and kal_enc must be laid out on their present RTL, and
-  kal_rrec, kal_cons, kal_tree and kal_list have not been laid out under the present constraints (Layout section).
+- Release 1.0 is not named, because four units have no layout under the present constraints and three have no result
+  on their present RTL (Layout section, `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch and kal_leaf
+  pass. kal_list and kal_dec were still in detailed routing at the stop. kal_enc's runs have not routed (below).
+  kal_sort, kal_rrec, kal_cons and kal_tree have not been laid out under the present constraints.
+- kal_list's run after global routing had +0.049 ns of setup slack on `i_att[179]` to `o_final[184]`. The attempt's A
+  reaches the final status through the payload and compare masks and the 164-bit shadow compare in the second winner
+  stage. A, and so both masks, is constant for the attempt, so the masks can be registered at the attempt's start.
+  That was not done, because it would change kal_list's RTL under a running layout.
 - kal_sort's one run under the present constraints, on its former RTL, left -0.018 ns of setup slack after global
   routing, on the path from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay
   cell that it shares with a short path to the same flop. Its first detailed-routing iteration took about 85 minutes
