@@ -1119,8 +1119,9 @@ the select of the winner's decided bits, so the latency is unchanged.
 - ``multi`` is set when more than one path passed or the winner's mask holds more than one RNTI.
 - Without a winner the result is NO_HIT and reports path 0 with its absolute metric.
 
-The payload is the winner's decided bits below A. An ``i_init`` cancels any status or final pulse still in
-flight.
+The payload is the winner's decided bits below A. The payload mask and the shadow compare mask depend on A alone,
+so they are registered at ``i_init`` and the attempt port stays off the paths into the final outcome. An ``i_init``
+cancels any status or final pulse still in flight.
 
 ======================================================  ============================
 Output                                                  Cycle after ``i_leaf_valid``

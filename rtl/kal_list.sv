@@ -488,11 +488,25 @@ module kal_list
     end
   end
 
+  // ATTEMPT MASKS
+  // A is constant for the attempt, so its masks are registered at the start, which keeps the port off the paths into
+  // the final outcome.
+  logic [ K_MAX_DL-1:0] compare_mask_r;
+  logic [A_MAX_DCI-1:0] payload_mask_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compare_mask_r <= '0;
+      payload_mask_r <= '0;
+    end else if (i_init) begin
+      for (int k = 0; k < K_MAX_DL; k++) compare_mask_r[k] <= (k < K_LIVE) && (k < int'(i_att.a) + CRC_UNMASKED);
+      for (int i = 0; i < A_MAX_DCI; i++) payload_mask_r[i] <= (i < int'(i_att.a));
+    end
+  end
+
   // WINNER, SECOND STAGE
   // The shadow compare skips the masked CRC bits, chain indices A + 8 and above. The metric condition reads pm_r,
   // which holds its last-leaf value here, and is no deeper than the absolute-metric add and gate compare beside it.
-  logic         [  K_MAX_DL-1:0] compare_mask;
-  logic         [ A_MAX_DCI-1:0] payload_mask;
   logic         [     L_MAX-1:0] shadow_match;
   logic         [     L_MAX-1:0] shadow_gap_ok;  // PM_q + margin <= PM_w
   logic                          shadowed;
@@ -503,9 +517,7 @@ module kal_list
   core_result_t                  final_nxt;
 
   always_comb begin
-    for (int k = 0; k < K_MAX_DL; k++) compare_mask[k] = (k < K_LIVE) && (k < int'(i_att.a) + CRC_UNMASKED);
-    for (int i = 0; i < A_MAX_DCI; i++) payload_mask[i] = (i < int'(i_att.a));
-    for (int l = 0; l < L_MAX; l++) shadow_match[l] = ((decided[l] ^ win_decided_r) & compare_mask) == '0;
+    for (int l = 0; l < L_MAX; l++) shadow_match[l] = ((decided[l] ^ win_decided_r) & compare_mask_r) == '0;
     for (int l = 0; l < L_MAX; l++) begin
       shadow_gap_ok[l] = (i_att.shadow_margin == '0) ||
           ({1'b0, pm_r[l]} + {1'b0, i_att.shadow_margin} <= {1'b0, win_pm_r});
@@ -527,7 +539,7 @@ module kal_list
     final_nxt.multi      = win_found_r && (win_multi_path_r || (win_alive_r & (win_alive_r - RNTI_MAX'(1))) != '0);
     final_nxt.shadowed   = win_found_r && shadowed;
     final_nxt.abs_metric = win_abs;
-    final_nxt.payload    = win_decided_r[A_MAX_DCI-1:0] & payload_mask;
+    final_nxt.payload    = win_decided_r[A_MAX_DCI-1:0] & payload_mask_r;
     if (!win_found_r || shadowed) begin
       final_nxt.status = ATT_NO_HIT;
     end else if (win_saturated || win_abs > i_att.gate) begin

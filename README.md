@@ -194,7 +194,7 @@ circuit with fewer paths, entries or code positions:
 |---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | 34,673 | 311,204 |
 | kal_sort | L=4 | 19,608 | 60,969 |
-| kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 33,924 | 81,123 |
+| kal_list (with kal_psum, kal_crc) | L=4, LOG_N_MAX=8 | 35,848 | 81,123 |
 | kal_srch | ATTEMPTS=12 | 29,107 | 84,071 |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 61,109 |
 | kal_cons | LOG_N_MAX=7 | 35,376 | 87,950 |
@@ -210,7 +210,7 @@ referenced to a flop clock pin, which changes no setup figure before clock-tree 
 |---|---|---|---|---|---|
 | kal_tree | L=4, LOG_N_MAX=6 | 34,673 | 2,832 | +3.95 ns | `i_ptr` to the output register, 16 levels |
 | kal_sort | L=4 | 19,608 | 1,079 | +4.15 ns | `i_ext_metric` to the picks of path 3, 17 levels |
-| kal_list | L=4, LOG_N_MAX=8 | 33,924 | 2,955 | +3.73 ns | `i_att` to the RNTI bits of kal_crc's lookahead, 20 levels |
+| kal_list | L=4, LOG_N_MAX=8 | 35,848 | 3,139 | +3.88 ns | `i_att` to the RNTI bits of kal_crc's lookahead, 19 levels |
 | kal_srch | ATTEMPTS=12 | 29,107 | 4,848 | +1.63 ns | hit weight multiply, `new_e_r` to `best_weight_r`, 37 levels |
 | kal_rrec | LOG_N_MAX=8 | 34,021 | 5,701 | +5.39 ns | channel buffer block to block, 17 levels |
 | kal_cons | LOG_N_MAX=7 | 35,376 | 3,076 | +4.06 ns | `crc_count_r` to the CRC-chain order in the table words, 20 levels |
@@ -243,7 +243,8 @@ repair had placed 313 diodes at its ports, where its 5,543 pins took 6,051 pin s
 +2.574 ns of setup slack after global routing. kal_list's first start stopped in synthesis at the flow's memory guard
 (see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
 through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
-buffers. Both runs were still in detailed routing when the runs were stopped, with no result (Known issues). kal_sort's
+buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
+iteration. kal_dec's run was still in detailed routing at the stop, with no result (Known issues). kal_sort's
 one run
 under the present constraints was made on its RTL before the metric select moved to stage 2 and had no result
 (Known issues).
@@ -266,12 +267,14 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 - Release 1.0 is not named, because four units have no layout under the present constraints and three have no result
   on their present RTL (Layout section, `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch and kal_leaf
-  pass. kal_list and kal_dec were still in detailed routing at the stop. kal_enc's runs have not routed (below).
+  pass. kal_dec was still in detailed routing at the stop, and kal_list must run again on its RTL with the registered
+  masks (below). kal_enc's runs have not routed (below).
   kal_sort, kal_rrec, kal_cons and kal_tree have not been laid out under the present constraints.
-- kal_list's run after global routing had +0.049 ns of setup slack on `i_att[179]` to `o_final[184]`. The attempt's A
-  reaches the final status through the payload and compare masks and the 164-bit shadow compare in the second winner
-  stage. A, and so both masks, is constant for the attempt, so the masks can be registered at the attempt's start.
-  That was not done, because it would change kal_list's RTL under a running layout.
+- kal_list's run after global routing had +0.049 ns of setup slack on `i_att[179]` to `o_final[184]`, where the
+  attempt's A reached the final status through the payload and compare masks and the 164-bit shadow compare of the
+  second winner stage. A is constant for the attempt, so both masks are now registered at the attempt's start. That
+  change came after the run, which was stopped in its first detailed-routing iteration, so kal_list must be laid out
+  again on it.
 - kal_sort's one run under the present constraints, on its former RTL, left -0.018 ns of setup slack after global
   routing, on the path from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay
   cell that it shares with a short path to the same flop. Its first detailed-routing iteration took about 85 minutes
