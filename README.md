@@ -226,6 +226,7 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 | kal_llr_in | full | 37,610 | 617,411 | +0.605 / +0.084 ns | +4.378 / +0.028 ns | 0 | 0 | 0 | pass |
 | kal_srch | ATTEMPTS=12 | 41,000 | 597,409 | +0.971 / +0.295 ns | +4.675 / +0.058 ns | 0 | 0 | 0 | pass |
 | kal_leaf | full | 27,937 | 343,196 | +1.425 / +0.259 ns | +5.480 / +0.053 ns | 0 | 0 | 0 | pass |
+| kal_dec | full | 6,654 | 88,737 | +3.357 / +0.322 ns | +5.054 / +0.071 ns | 0 | 0 | 0 | pass |
 
 kal_llr_in passes in its third run, the first with the 0.2 ns hold margin. Hold repair inserted 4,444 buffers, where
 its second run with the 0.1 ns margin needed 427 and missed fast-corner hold by 0.043 ns on two address pins of the
@@ -239,12 +240,13 @@ later run that was still in detailed routing when it was stopped.
 
 kal_list and kal_dec changed again with the best-metric winner, which moved the stop outcome from kal_dec into
 kal_list. kal_dec's first run on that RTL, at 14% utilization, stopped in global routing (GRT-0232) after the antenna
-repair had placed 313 diodes at its ports, where its 5,543 pins took 6,051 pin slots. Its second run, at 10%, had
-+2.574 ns of setup slack after global routing. kal_list's first start stopped in synthesis at the flow's memory guard
+repair had placed 313 diodes at its ports, where its 5,543 pins took 6,051 pin slots. Its second run, at 10%, passes.
+It had +2.574 ns of setup slack after global routing with 816 hold buffers, and detailed routing reached 0 violations
+in 11 iterations from 5,183. It took 31 min beside kal_list's run and a CI run. kal_list's first start stopped in synthesis at the flow's memory guard
 (see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
 through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
 buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
-iteration. kal_dec's run was still in detailed routing at the stop, with no result (Known issues). kal_sort's
+iteration (Known issues). kal_sort's
 one run
 under the present constraints was made on its RTL before the metric select moved to stage 2 and had no result
 (Known issues).
@@ -265,10 +267,10 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 ## Known issues
 
-- Release 1.0 is not named, because four units have no layout under the present constraints and three have no result
-  on their present RTL (Layout section, `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch and kal_leaf
-  pass. kal_dec was still in detailed routing at the stop, and kal_list must run again on its RTL with the registered
-  masks (below). kal_enc's runs have not routed (below).
+- Release 1.0 is not named, because four units have no layout under the present constraints and two have no result
+  on their present RTL (Layout section, `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf
+  and kal_dec pass. kal_list must run again on its RTL with the registered masks (below), and kal_enc's runs have not
+  routed (below).
   kal_sort, kal_rrec, kal_cons and kal_tree have not been laid out under the present constraints.
 - kal_list's run after global routing had +0.049 ns of setup slack on `i_att[179]` to `o_final[184]`, where the
   attempt's A reached the final status through the payload and compare masks and the 164-bit shadow compare of the
