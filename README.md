@@ -170,7 +170,7 @@ short logic makes. At the fast corner:
 
 | Unit | Insertion delay min / median / max | Endpoints below 0.1 ns | Made by the tree | Made by the logic | Hold buffers |
 |---|---|---|---|---|---|
-| kal_dec | 0.29 / 0.37 / 0.40 ns | 436 | 54 | 382 (372 from input ports) | 442 |
+| kal_dec | 0.28 / 0.35 / 0.39 ns | 809 | 64 (64 from input ports) | 745 (741 from input ports) | 816 |
 | kal_jobq | 0.71 / 0.84 / 1.06 ns | 703 | 304 (53 from input ports) | 399 (201 from input ports) | 802 |
 | kal_llr_in | 0.87 / 0.95 / 1.13 ns | 414 | 34 (22 from input ports) | 380 (103 from input ports) | 427 |
 | kal_srch | 0.65 / 0.80 / 1.09 ns | 550 | 352 (266 from input ports) | 198 (192 from input ports) | 398 |
@@ -178,8 +178,8 @@ short logic makes. At the fast corner:
 | kal_leaf | 0.61 / 0.70 / 0.80 ns | 111 | 87 | 24 (24 from input ports) | 95 |
 
 The hold buffers are those that the flow inserted after clock-tree synthesis and after global routing together.
-kal_dec's row comes from its RTL before the op fields of kal_tree moved a cycle ahead, and kal_sort's from its RTL
-before stage 1 stopped selecting the metrics. The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in and
+kal_dec's row comes from its passing run on its present RTL, and kal_sort's from its RTL before stage 1 stopped
+selecting the metrics. The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in and
 kal_sort, so the clock-tree settings stay at the flow's defaults. In kal_leaf and kal_srch the tree makes most of them,
 but they cost only 95 and 398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run the same count
 at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that feeds its
@@ -366,8 +366,8 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   holds only as far as the top-level clock tree clocks the reference flops of two neighbouring units together. In
   kal_dec that flop sees 0.34 ns of insertion delay at the fast corner, against 0.29 to 0.40 ns over all its flops.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
-  has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort and kal_leaf only, on kal_dec and kal_sort before
-  their present RTL.
+  has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort and kal_leaf only, on kal_sort before its present
+  RTL, and on kal_llr_in before its run with the 0.2 ns margin.
 - Some meeting points are not checked at the top level in CI. A counter at 65,535 is checked only by counter_saturation
   in test_top_meet.py, which needs 738,700 cycles (609 s in the simulator), so it is skipped unless `KAL_MEET_LONG=1` is
   set. The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, since the ports
