@@ -1179,8 +1179,8 @@ Every file not listed below is at 100 % of both.
      - 110/111
      - job cycle count at its limit
    * - kal_list.sv
-     - 253/255
-     - 92/94
+     - 258/260
+     - 95/97
      - a frozen leaf with no active path, winner absolute metric above
        2^20 - 1
    * - kal_srch_issue.sv
@@ -1188,8 +1188,8 @@ Every file not listed below is at 100 % of both.
      - 77/78
      - a job with an empty candidate list
    * - total
-     - 3363/3370 (99.8 %)
-     - 1335/1342 (99.5 %)
+     - 3368/3375 (99.8 %)
+     - 1338/1345 (99.5 %)
      -
 
 Every cover point above was hit at least once in that run.
