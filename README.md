@@ -139,6 +139,10 @@ worst hold path runs from a port straight into a flop and is left to the layout'
 | kal_list | 81,123 | +3.72 ns | +0.05 ns |
 | kal_srch | 84,250 | +1.68 ns | +0.01 ns |
 
+kal_list's row predates the path ranking. With the ranking and before its masks were registered it gave 83,344 cells,
++3.63 ns of setup and +0.05 ns of hold slack at full size, and kal_dec without the trace inputs 2,800 cells and
++4.52 ns.
+
 ## Layout
 
 `make pnr` lays out every module of kal_top in exactly one run of the stock OpenROAD flow, from `syn/config.mk` and
