@@ -1442,6 +1442,13 @@ compile jobs together can take more.
      - 1 min 34 s
      - 3.3 GB
 
+After those runs kal_list registered its payload and compare masks at the
+attempt's start. Its new netlist (84,560 cells) passed ``make gls-reset
+UNIT=kal_list`` again (31 s in pytest) and ``make gls-top
+GROUP=kal_list,kal_rrec GLS_JOBS=2`` with both tests (9 min 46 s with both unit
+syntheses and the flat netlists, 3.1 GB peak), beside a CI run. The kal_list
+rows in the tables come from the netlist before that change.
+
 Each unit was checked for 8 cycles in reset and 65 cycles after it. The kal_list
 and kal_dec rows are ``make gls-reset UNIT=kal_list`` and ``make gls-reset
 UNIT=kal_dec`` on netlists made just before by the netlist rule of the same
