@@ -333,7 +333,8 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   kal_tree (`make gls-top GROUP=kal_tree`). The UCI test of `make gls-top` (a CRC-11 job and a CRC-6 job with PC
   bits) has run in the kal_leaf and kal_enc group and in the two groups that hold kal_list and kal_dec, and the other
   groups have run the PDCCH job only. `make gls-unit UNIT=kal_enc` runs test_enc on kal_enc_tb built around the
-  kal_enc netlist.
+  kal_enc netlist. `make gls-unit UNIT=kal_srch` has not been run, and it is expected to fail the way kal_enc did,
+  because test_srch drives the kal_srch_tb wrapper and gls-unit builds no wrapper for kal_srch.
 - `make synth` of the whole block gives 762,570 cells and 11.7 mm2 of standard cells besides the three SRAM macros,
   above the 400,000 to 550,000 cells that the architecture estimates. kal_tree alone is 311,204 cells against its
   estimate of 200,000 to 260,000. At the slow corner before placement the block meets setup with +0.76 ns and misses
