@@ -246,14 +246,12 @@ kal_list and kal_dec changed again with the best-metric winner, which moved the 
 kal_list. kal_dec's first run on that RTL, at 14% utilization, stopped in global routing (GRT-0232) after the antenna
 repair had placed 313 diodes at its ports, where its 5,543 pins took 6,051 pin slots. Its second run, at 10%, passes.
 It had +2.574 ns of setup slack after global routing with 816 hold buffers, and detailed routing reached 0 violations
-in 11 iterations from 5,183. It took 31 min beside kal_list's run and a CI run. kal_list's first start stopped in synthesis at the flow's memory guard
-(see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
+in 11 iterations from 5,183. It took 31 min beside kal_list's run and a CI run. kal_list's first start stopped in
+synthesis at the flow's memory guard (see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
 through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
 buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
-iteration (Known issues). kal_sort's
-one run
-under the present constraints was made on its RTL before the metric select moved to stage 2 and had no result
-(Known issues).
+iteration (Known issues). kal_sort's one run under the present constraints was made on its RTL before the metric
+select moved to stage 2 and had no result (Known issues).
 
 kal_jobq took 1 h 33 min from synthesis to the final report and kal_srch 2 h 0 min, side by side with 4 cores each and
 with simulation and synthesis builds of other work beside them. kal_llr_in's third run took 1 h 50 min beside a run of
