@@ -13,7 +13,8 @@ from kal_model import job as J
 from kal_model.encoder import uci_pc_counts
 from kal_model.job import Candidate, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
-from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, junk, post_pdcch, run_and_check, start_env
+from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, check_uci_frame, junk, post_pdcch, run_and_check, \
+    start_env
 
 NETLIST = Path(os.environ.get("KAL_GLS_NETLIST", REPO / "build" / "gls" / "kal_top_flat.v"))
 BUILD_JOBS = int(os.environ.get("KAL_GLS_JOBS", "4"))
@@ -88,11 +89,7 @@ async def uci_crc11_crc6(dut):
         await ClockCycles(dut.clk, 8)
     assert len(env.uci_frames) == len(jobs), f"{len(env.uci_frames)} UCI packets, expected {len(jobs)}"
     for frame, (label, words) in zip(env.uci_frames, packets):
-        want = b"".join(word.to_bytes(4, "little") for word, _ in words)
-        got = bytes(frame.tdata)
-        assert got == want, f"{label}: packet differs, expected {want.hex()} got {got.hex()}"
-        want_keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
-        assert list(frame.tkeep) == want_keep, f"{label}: tkeep differs, expected {want_keep} got {list(frame.tkeep)}"
+        check_uci_frame(frame, words, label)
     env.finish()
     cocotb.log.info(f"design matched the model on {', '.join(label for label, _ in packets)} after {env.cycle} cycles")
 

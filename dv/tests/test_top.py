@@ -104,6 +104,15 @@ async def start_env(dut, seed, backpressure=0.0, **kwargs):
     return env
 
 
+def check_uci_frame(frame, words, label):
+    """One m_axis_uci packet against the model's beats (word, keep mask), data and keep."""
+    want = b"".join(word.to_bytes(4, "little") for word, _ in words)
+    got = bytes(frame.tdata)
+    assert got == want, f"{label}: packet differs, expected {want.hex()} got {got.hex()}"
+    want_keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
+    assert list(frame.tkeep) == want_keep, f"{label}: tkeep differs, expected {want_keep} got {list(frame.tkeep)}"
+
+
 async def run_and_check(env, board, high_jobs, low_jobs=0, timeout=600_000):
     await env.enable()
     await env.wait_consumer(0, high_jobs % (1 << env.ring_size[0]), timeout=timeout)
@@ -442,13 +451,7 @@ async def uci_stall(dut):
     await env.wait_idle()
     board.check()
     assert len(env.uci_frames) == 1, f"{len(env.uci_frames)} UCI packets"
-    frame = env.uci_frames[0]
-    words = J.uci_beats(bits)
-    want = b"".join(word.to_bytes(4, "little") for word, _ in words)
-    got = bytes(frame.tdata)
-    assert got == want, f"UCI packet differs: expected {want.hex()} got {got.hex()}"
-    want_keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
-    assert list(frame.tkeep) == want_keep, f"UCI tkeep differs: expected {want_keep} got {list(frame.tkeep)}"
+    check_uci_frame(env.uci_frames[0], J.uci_beats(bits), "UCI")
     env.finish()
 
 
