@@ -26,6 +26,9 @@ PNR_MEMORY_MAX_BITS_kal_srch ?= 16384
 # kal_crc in kal_list looks up its CRC generator rows and PDCCH seeds in five constant tables of 256 x 24 bits, which
 # the guard counts as memories although they map to logic
 PNR_MEMORY_MAX_BITS_kal_list ?= 8192
+# kal_gold in kal_rrec takes the x2 jump matrices of its Gold sequence from a constant table of 8 x 961 bits, which
+# the guard counts as a memory although it maps to logic
+PNR_MEMORY_MAX_BITS_kal_rrec ?= 8192
 export SYNTH_MEMORY_MAX_BITS = $(or $(PNR_MEMORY_MAX_BITS_$(UNIT)),4096)
 
 # SRAM MACROS
