@@ -172,16 +172,18 @@ of the SRAM macro lost 0.15 ns of hold slack between that repair and the routed 
 that the clock skew makes (they would meet the margin if launch and capture clocks arrived together) and those that
 short logic makes. At the fast corner:
 
-| Unit | Insertion delay min / median / max | Endpoints below 0.1 ns | Made by the tree | Made by the logic | Hold buffers |
+| Unit | Insertion delay min / median / max | Endpoints below the margin | Made by the tree | Made by the logic | Hold buffers |
 |---|---|---|---|---|---|
 | kal_dec | 0.28 / 0.35 / 0.39 ns | 809 | 64 (64 from input ports) | 745 (741 from input ports) | 816 |
 | kal_jobq | 0.71 / 0.84 / 1.06 ns | 703 | 304 (53 from input ports) | 399 (201 from input ports) | 802 |
-| kal_llr_in | 0.87 / 0.95 / 1.13 ns | 414 | 34 (22 from input ports) | 380 (103 from input ports) | 427 |
+| kal_llr_in | 0.87 / 0.95 / 1.13 ns | 4,177 | 53 (2 from input ports) | 4,124 (138 from input ports) | 4,444 |
 | kal_srch | 0.65 / 0.80 / 1.09 ns | 550 | 352 (266 from input ports) | 198 (192 from input ports) | 398 |
 | kal_sort | 0.32 / 0.36 / 0.44 ns | 93 | 11 | 82 (5 from input ports) | 109 |
 | kal_leaf | 0.61 / 0.70 / 0.80 ns | 111 | 87 | 24 (24 from input ports) | 95 |
 
-The hold buffers are those that the flow inserted after clock-tree synthesis and after global routing together.
+The margin is 0.1 ns, and 0.2 ns for kal_llr_in, whose row comes from its passing run with that margin. Its second run
+at 0.1 ns had 414 endpoints below the margin, 380 of them made by the logic, and 427 hold buffers. The hold buffers are
+those that the flow inserted after clock-tree synthesis and after global routing together.
 kal_dec's row comes from its passing run on its present RTL, and kal_sort's from its RTL before stage 1 stopped
 selecting the metrics. The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in and
 kal_sort, so the clock-tree settings stay at the flow's defaults. In kal_leaf and kal_srch the tree makes most of them,
