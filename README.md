@@ -155,8 +155,9 @@ besides its units. Placement density is 0.55, global routing keeps a fifth of ev
 global routing the antennas are repaired again with a 30% ratio margin (`syn/antenna.tcl`). kal_dec has 5,544 ports
 and little logic, so its die is sized for its pins (10% utilization, pins one track apart), and its clock pin sits
 alone in the middle of the left edge with no other pin within 10 um (`syn/clk_pin.tcl`). The flow's memory guard
-counts kal_srch's hit table, a flop array, and five constant tables of 256 x 24 bits in kal_list's kal_crc, which map
-to logic, so those two units have a larger SYNTH_MEMORY_MAX_BITS.
+counts kal_srch's hit table, a flop array, five constant tables of 256 x 24 bits in kal_list's kal_crc and a constant
+table of 8 x 961 bits in kal_rrec's kal_gold, which map to logic, so those three units have a larger
+SYNTH_MEMORY_MAX_BITS.
 
 The SDC measures every port delay against the clock pin of one of the unit's flops, so after clock-tree synthesis the
 ports see the clock as the flops do. Every unit boundary has one hold budget. An output changes no earlier than the
@@ -252,7 +253,7 @@ in 11 iterations from 5,183. It took 31 min beside kal_list's run and a CI run. 
 synthesis at the flow's memory guard (see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
 through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
 buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
-iteration (Known issues). kal_sort's one run under the present constraints was made on its RTL before the metric
+iteration. Its run on the present RTL and kal_rrec's first run have no result yet (Known issues). kal_sort's one run under the present constraints was made on its RTL before the metric
 select moved to stage 2 and had no result (Known issues).
 
 kal_jobq took 1 h 33 min from synthesis to the final report and kal_srch 2 h 0 min, side by side with 4 cores each and
@@ -271,16 +272,25 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 ## Known issues
 
-- Release 1.0 is not named, because four units have no layout under the present constraints and two have no result
-  on their present RTL (Layout section, `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf
-  and kal_dec pass. kal_list must run again on its RTL with the registered masks (below), and kal_enc's runs have not
-  routed (below).
-  kal_sort, kal_rrec, kal_cons and kal_tree have not been laid out under the present constraints.
-- kal_list's run after global routing had +0.049 ns of setup slack on `i_att[179]` to `o_final[184]`, where the
-  attempt's A reached the final status through the payload and compare masks and the 164-bit shadow compare of the
-  second winner stage. A is constant for the attempt, so both masks are now registered at the attempt's start. That
-  change came after the run, which was stopped in its first detailed-routing iteration, so kal_list must be laid out
-  again on it.
+- Release 1.0 is not named, because six units have no layout result under the present constraints (Layout section,
+  `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf and kal_dec pass. kal_list, kal_rrec
+  and kal_enc have been run on their present RTL and have not routed (below). kal_sort's one run was on its former
+  RTL, and kal_cons and kal_tree have no finished run under the present constraints.
+- kal_list on its present RTL and kal_rrec, each in its first run, got through global routing with +0.25 and +0.06 ns
+  of setup slack and no overflow, with 49,328 and 48,759 cells placed. Detailed routing then met far more violations
+  than in the units that pass. kal_list's first iteration ended with 75,679 and its second with 49,287, and kal_rrec's
+  first ended with 111,625 after 53 minutes. Nearly all of them are Metal2 spacing faults and shorts (24,542 and
+  22,665 of kal_list's second iteration). kal_rrec's run was stopped there so that kal_cons could start, and
+  kal_list's run went on. In global routing, Metal2 and Metal3 carried 32% and 36% of their tracks in kal_list (39% and
+  43% in kal_rrec) against 4% and 8% on Metal4 and Metal5 (14% and 18%), the pattern of kal_enc's run below. With the
+  present layout settings these units route slowly or not at all. A lower placement density and more of Metal2 and
+  Metal3 held back in global routing are the likely remedy, and neither is among the present settings.
+- kal_list's run before the masks were registered had +0.049 ns of setup slack after global routing, on `i_att[179]`
+  to `o_final[184]`, where the attempt's A reached the final status through the payload and compare masks and the
+  164-bit shadow compare of the second winner stage. A is constant for the attempt, so both masks are now registered
+  at the attempt's start, and the run on that RTL had +0.25 ns after global routing.
+- kal_rrec's first start stopped in synthesis at the flow's memory guard, on kal_gold's constant table of Gold-sequence
+  jump matrices (8 x 961 bits), which maps to logic. `syn/config.mk` now lets it through, with the reason.
 - kal_sort's one run under the present constraints, on its former RTL, left -0.018 ns of setup slack after global
   routing, on the path from `i_ext_metric[16]` to `g_path[0].pruned_r[18]`, which passes through a 0.60 ns hold delay
   cell that it shares with a short path to the same flop. Its first detailed-routing iteration took about 85 minutes
