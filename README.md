@@ -273,18 +273,25 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 ## Known issues
 
 - Release 1.0 is not named, because six units have no layout result under the present constraints (Layout section,
-  `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf and kal_dec pass. kal_list, kal_rrec
-  and kal_enc have been run on their present RTL and have not routed (below). kal_sort's one run was on its former
-  RTL, and kal_cons and kal_tree have no finished run under the present constraints.
-- kal_list on its present RTL and kal_rrec, each in its first run, got through global routing with +0.25 and +0.06 ns
-  of setup slack and no overflow, with 49,328 and 48,759 cells placed. Detailed routing then met far more violations
-  than in the units that pass. kal_list's first iteration ended with 75,679 and its second with 49,287, and kal_rrec's
-  first ended with 111,625 after 53 minutes. Nearly all of them are Metal2 spacing faults and shorts (24,542 and
-  22,665 of kal_list's second iteration). kal_rrec's run was stopped there so that kal_cons could start, and
-  kal_list's run went on. In global routing, Metal2 and Metal3 carried 32% and 36% of their tracks in kal_list (39% and
-  43% in kal_rrec) against 4% and 8% on Metal4 and Metal5 (14% and 18%), the pattern of kal_enc's run below. With the
-  present layout settings these units route slowly or not at all. A lower placement density and more of Metal2 and
-  Metal3 held back in global routing are the likely remedy, and neither is among the present settings.
+  `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf and kal_dec pass. kal_list, kal_rrec,
+  kal_cons, kal_tree and kal_enc have been run on their present RTL and have not routed (below), and kal_sort's one
+  run was on its former RTL.
+- The first runs of kal_list on its present RTL, kal_rrec, kal_cons and kal_tree all got through global routing with
+  no overflow and then met far more detailed-routing violations than the units that pass:
+
+  | Unit | Cells placed | Setup slack after global routing | Violations after detailed-routing iterations |
+  |---|---|---|---|
+  | kal_list | 49,328 | +0.25 ns | 75,679, 49,287, 47,111, then stopped |
+  | kal_rrec | 48,759 | +0.06 ns | 111,625, then stopped |
+  | kal_cons | 41,360 | +0.61 ns | 57,888, 39,246, still running when this was written |
+  | kal_tree | 41,851 | +0.06 ns | still in its first iteration when this was written |
+
+  Nearly all violations are Metal2 spacing faults and shorts (24,542 and 22,665 of kal_list's second iteration).
+  kal_rrec's run was stopped after its first iteration so that kal_cons could start, and kal_list's in its fourth so
+  that kal_tree could start, because its count had almost stopped falling. In global routing, Metal2 and Metal3 carried
+  30% to 43% of their tracks in these units, against 3% to 18% on Metal4 and Metal5, the pattern of kal_enc's run
+  below. With the present layout settings these units route slowly or not at all. A lower placement density and more
+  of Metal2 and Metal3 held back in global routing are the likely remedy, and neither is among the present settings.
 - kal_list's run before the masks were registered had +0.049 ns of setup slack after global routing, on `i_att[179]`
   to `o_final[184]`, where the attempt's A reached the final status through the payload and compare masks and the
   164-bit shadow compare of the second winner stage. A is constant for the attempt, so both masks are now registered
