@@ -253,7 +253,8 @@ in 11 iterations from 5,183. It took 31 min beside kal_list's run and a CI run. 
 synthesis at the flow's memory guard (see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
 through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
 buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
-iteration. Its run on the present RTL and kal_rrec's first run have no result yet (Known issues). kal_sort's one run under the present constraints was made on its RTL before the metric
+iteration. Its run on the present RTL and the first runs of kal_rrec, kal_cons and kal_tree have not routed (Known
+issues). kal_sort's one run under the present constraints was made on its RTL before the metric
 select moved to stage 2 and had no result (Known issues).
 
 kal_jobq took 1 h 33 min from synthesis to the final report and kal_srch 2 h 0 min, side by side with 4 cores each and
@@ -274,8 +275,8 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 - Release 1.0 is not named, because six units have no layout result under the present constraints (Layout section,
   `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf and kal_dec pass. kal_list, kal_rrec,
-  kal_cons, kal_tree and kal_enc have been run on their present RTL and have not routed (below), and kal_sort's one
-  run was on its former RTL.
+  kal_cons, kal_tree and kal_enc have been run on their present RTL without a routed result (below), and kal_sort's
+  one run was on its former RTL.
 - The first runs of kal_list on its present RTL, kal_rrec, kal_cons and kal_tree all got through global routing with
   no overflow and then met far more detailed-routing violations than the units that pass:
 
