@@ -284,8 +284,8 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   |---|---|---|---|
   | kal_list | 49,328 | +0.25 ns | 75,679, 49,287, 47,111, then stopped |
   | kal_rrec | 48,759 | +0.06 ns | 111,625, then stopped |
-  | kal_cons | 41,360 | +0.61 ns | 57,888, 39,246, still running when this was written |
-  | kal_tree | 41,851 | +0.06 ns | still in its first iteration when this was written |
+  | kal_cons | 41,360 | +0.61 ns | 57,888, 39,246, 35,955, still running when this was written |
+  | kal_tree | 41,851 | +0.06 ns | 59,291, still running when this was written |
 
   Nearly all violations are Metal2 spacing faults and shorts (24,542 and 22,665 of kal_list's second iteration).
   kal_rrec's run was stopped after its first iteration so that kal_cons could start, and kal_list's in its fourth so
