@@ -104,12 +104,18 @@ async def start_env(dut, seed, backpressure=0.0, **kwargs):
     return env
 
 
+def expected_uci_frame(words):
+    """Bytes and per-byte tkeep of an m_axis_uci packet from the model's beats (word, keep mask)."""
+    data = b"".join(word.to_bytes(4, "little") for word, _ in words)
+    keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
+    return data, keep
+
+
 def check_uci_frame(frame, words, label):
     """One m_axis_uci packet against the model's beats (word, keep mask), data and keep."""
-    want = b"".join(word.to_bytes(4, "little") for word, _ in words)
+    want, want_keep = expected_uci_frame(words)
     got = bytes(frame.tdata)
     assert got == want, f"{label}: packet differs, expected {want.hex()} got {got.hex()}"
-    want_keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
     assert list(frame.tkeep) == want_keep, f"{label}: tkeep differs, expected {want_keep} got {list(frame.tkeep)}"
 
 

@@ -9,7 +9,7 @@ from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, Result, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from kal_top_env import MEM_HIGH, REGS, TopEnv
-from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, junk, place_dcis
+from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, expected_uci_frame, junk, place_dcis
 
 SLOT = 1
 DCI_CANDS = [Candidate(c, 0, 12 + 4 * c, c % 4) for c in range(4)]  # AL1 at N=128, so decodes are short
@@ -226,9 +226,7 @@ class ErrorBench:
         self.expect(len(frames) == len(self.uci_expected),
                     f"{label}: {len(frames)} UCI packets, expected {len(self.uci_expected)}")
         for frame, (name, bits) in zip(frames, self.uci_expected):
-            words = J.uci_beats(bits)
-            want = b"".join(word.to_bytes(4, "little") for word, _ in words)
-            want_keep = [(mask >> i) & 1 for _, mask in words for i in range(4)]
+            want, want_keep = expected_uci_frame(J.uci_beats(bits))
             self.expect(bytes(frame.tdata) == want and list(frame.tkeep) == want_keep,
                         f"{label}: UCI packet of {name} differs from the model")
 

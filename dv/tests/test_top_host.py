@@ -12,6 +12,7 @@ from kal_model import job as J
 from kal_model.job import Candidate, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from kal_top_env import TopEnv
+from test_top import expected_uci_frame
 
 # REGISTER MAP
 
@@ -1362,8 +1363,7 @@ async def writes_without_strobes(dut):
         if env.uci_frames:
             break
         await ClockCycles(dut.clk, 8)
-    words = J.uci_beats(bits)
-    want = b"".join(word.to_bytes(4, "little") for word, _ in words)
+    want, _ = expected_uci_frame(J.uci_beats(bits))
     got = bytes(env.uci_frames[0].tdata) if env.uci_frames else b""
     env.expect(len(env.uci_frames) == 1 and got == want,
                f"{len(env.uci_frames)} UCI packets after the release, the first {got.hex()}, expected {want.hex()}")
