@@ -182,12 +182,13 @@ short logic makes. At the fast corner:
 | kal_srch | 0.65 / 0.80 / 1.09 ns | 550 | 352 (266 from input ports) | 198 (192 from input ports) | 398 |
 | kal_sort | 0.32 / 0.36 / 0.44 ns | 93 | 11 | 82 (5 from input ports) | 109 |
 | kal_leaf | 0.61 / 0.70 / 0.80 ns | 111 | 87 | 24 (24 from input ports) | 95 |
+| kal_cons | 0.82 / 0.90 / 0.99 ns | 48 | 4 (4 from input ports) | 44 (2 from input ports) | 54 |
 
 The margin is 0.1 ns, and 0.2 ns for kal_llr_in, whose row comes from its passing run with that margin. Its second run
 at 0.1 ns had 414 endpoints below the margin, 380 of them made by the logic, and 427 hold buffers. The hold buffers are
 those that the flow inserted after clock-tree synthesis and after global routing together.
 kal_dec's row comes from its passing run on its present RTL, and kal_sort's from its RTL before stage 1 stopped
-selecting the metrics. The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in and
+selecting the metrics. The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons and
 kal_sort, so the clock-tree settings stay at the flow's defaults. In kal_leaf and kal_srch the tree makes most of them,
 but they cost only 95 and 398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run the same count
 at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of them made by the logic, most of them a flop that feeds its
@@ -235,6 +236,7 @@ Layouts under the present `syn/config.mk` and `syn/constraint.sdc` (`make pnr UN
 | kal_srch | ATTEMPTS=12 | 41,000 | 597,409 | +0.971 / +0.295 ns | +4.675 / +0.058 ns | 0 | 0 | 0 | pass |
 | kal_leaf | full | 27,937 | 343,196 | +1.425 / +0.259 ns | +5.480 / +0.053 ns | 0 | 0 | 0 | pass |
 | kal_dec | full | 6,654 | 88,737 | +3.357 / +0.322 ns | +5.054 / +0.071 ns | 0 | 0 | 0 | pass |
+| kal_cons | LOG_N_MAX=7 | 47,734 | 607,858 | +0.825 / +0.368 ns | +5.712 / +0.093 ns | 0 | 0 | 0 | pass |
 
 kal_llr_in passes in its third run, the first with the 0.2 ns hold margin. Hold repair inserted 4,444 buffers, where
 its second run with the 0.1 ns margin needed 427 and missed fast-corner hold by 0.043 ns on two address pins of the
@@ -254,9 +256,16 @@ in 11 iterations from 5,183. It took 31 min beside kal_list's run and a CI run. 
 synthesis at the flow's memory guard (see above). In its run after that, global routing left +0.049 ns of setup slack, on the path from `i_att[179]`
 through the payload and compare masks, the shadow compare and the status select to `o_final[184]`, after 162 hold
 buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
-iteration. Its run on the present RTL and the first runs of kal_rrec, kal_cons and kal_tree have not routed (Known
-issues). kal_sort's one run under the present constraints was made on its RTL before the metric
-select moved to stage 2 and had no result (Known issues).
+iteration. Its run on the present RTL and the runs of kal_rrec and kal_tree have not routed (Known issues). kal_sort's
+earlier run under the present constraints was made on its RTL before the metric select moved to stage 2 and had no
+result (Known issues), and its run at 33% on the present RTL was still going when this was written.
+
+kal_cons passes in its second run. That run routed again from the global route of its first run, which the flow had
+kept and which is the same on the same input, and its detailed routing repeated the first run's counts exactly before
+it went on: 57,888, 39,246, 35,955, 5,449, 243, 61, 27, 27, 3, 3, 3 and 0 violations after its twelve iterations. Two
+antenna repair rounds with incremental routing left no antenna or routing violation. It had +0.61 ns of setup slack
+after global routing with 54 hold buffers, and its detailed routing took 2 h 51 min with 4 cores beside kal_tree's run
+and a CI run.
 
 kal_jobq took 1 h 33 min from synthesis to the final report and kal_srch 2 h 0 min, side by side with 4 cores each and
 with simulation and synthesis builds of other work beside them. kal_llr_in's third run took 1 h 50 min beside a run of
@@ -274,26 +283,31 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
 
 ## Known issues
 
-- Release 1.0 is not named, because six units have no layout result under the present constraints (Layout section,
-  `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf and kal_dec pass. kal_list, kal_rrec,
-  kal_cons, kal_tree and kal_enc have been run on their present RTL without a routed result (below), and kal_sort's
-  one run was on its former RTL.
-- The first runs of kal_list on its present RTL, kal_rrec, kal_cons and kal_tree all got through global routing with
-  no overflow and then met far more detailed-routing violations than the units that pass:
+- Release 1.0 is not named, because five units have no layout result under the present constraints (Layout section,
+  `make pnr UNIT=<unit>`). kal_regs, kal_jobq, kal_llr_in, kal_srch, kal_leaf, kal_dec and kal_cons pass. kal_list,
+  kal_rrec, kal_tree and kal_enc have been run on their present RTL without a routed result (below). kal_sort's one
+  earlier run was on its former RTL, and its run on the present RTL was still going when this was written.
+- The runs of kal_list on its present RTL, kal_rrec and kal_tree got through global routing with no overflow and then
+  met far more detailed-routing violations than the units that pass:
 
   | Unit | Cells placed | Setup slack after global routing | Violations after detailed-routing iterations |
   |---|---|---|---|
   | kal_list | 49,328 | +0.25 ns | 75,679, 49,287, 47,111, then stopped |
   | kal_rrec | 48,759 | +0.06 ns | 111,625, then stopped |
-  | kal_cons | 41,360 | +0.61 ns | 57,888, 39,246, 35,955, still running when this was written |
-  | kal_tree | 41,851 | +0.06 ns | 59,291, still running when this was written |
+  | kal_tree, first run | 41,851 | +0.06 ns | 59,291, then stopped |
+  | kal_tree, second run | 41,851 | +0.06 ns | 59,291, 38,127, 35,229, then 12,670 at 80% of the fourth, stopped by the system |
+  | kal_cons, first run | 41,360 | +0.61 ns | 57,888, 39,246, 35,955, then stopped |
 
-  Nearly all violations are Metal2 spacing faults and shorts (24,542 and 22,665 of kal_list's second iteration).
-  kal_rrec's run was stopped after its first iteration so that kal_cons could start, and kal_list's in its fourth so
-  that kal_tree could start, because its count had almost stopped falling. In global routing, Metal2 and Metal3 carried
-  30% to 43% of their tracks in these units, against 3% to 18% on Metal4 and Metal5, the pattern of kal_enc's run
-  below. With the present layout settings these units route slowly or not at all. A lower placement density and more
-  of Metal2 and Metal3 held back in global routing are the likely remedy, and neither is among the present settings.
+  kal_tree's second run routed again from the global route of its first run, as kal_cons's did, and its counts
+  followed those of kal_cons, which reached 0 in its twelfth iteration. The system stopped it in its fourth iteration
+  when the machine ran out of memory beside a CI run and a gate-level build. Its routing was started again from the
+  same global route, and it was still running when this was written. Nearly all violations are Metal2 spacing faults
+  and shorts (24,542 and 22,665 of kal_list's second iteration). kal_rrec's run was stopped after its first iteration
+  so that kal_cons could start, and kal_list's in its fourth so that kal_tree could start, because its count had
+  almost stopped falling. In global routing, Metal2 and Metal3 carried 30% to 43% of their tracks in these units,
+  against 3% to 18% on Metal4 and Metal5, the pattern of kal_enc's run below. With the present layout settings these
+  units route slowly, and kal_list may not route at all. A lower placement density and more of Metal2 and Metal3 held
+  back in global routing are the likely remedy, and neither is among the present settings.
 - kal_list's run before the masks were registered had +0.049 ns of setup slack after global routing, on `i_att[179]`
   to `o_final[184]`, where the attempt's A reached the final status through the payload and compare masks and the
   164-bit shadow compare of the second winner stage. A is constant for the attempt, so both masks are now registered
@@ -390,8 +404,8 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   holds only as far as the top-level clock tree clocks the reference flops of two neighbouring units together. In
   kal_dec that flop sees 0.34 ns of insertion delay at the fast corner, against 0.29 to 0.40 ns over all its flops.
 - `make hold-cause` takes the earliest arrival of each clock pin over both corners as its fast-corner arrival, and it
-  has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort and kal_leaf only, on kal_sort before its present
-  RTL, and on kal_llr_in before its run with the 0.2 ns margin.
+  has been run on kal_dec, kal_jobq, kal_llr_in, kal_srch, kal_sort, kal_leaf and kal_cons only, and on kal_sort
+  before its present RTL.
 - Some meeting points are not checked at the top level in CI. A counter at 65,535 is checked only by counter_saturation
   in test_top_meet.py, which needs 738,700 cycles (609 s in the simulator), so it is skipped unless `KAL_MEET_LONG=1` is
   set. The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, since the ports
