@@ -258,7 +258,8 @@ through the payload and compare masks, the shadow compare and the status select 
 buffers. The masks on that path are now registered, and kal_list's run was stopped in its first detailed-routing
 iteration. Its run on the present RTL and the runs of kal_rrec and kal_tree have not routed (Known issues). kal_sort's
 earlier run under the present constraints was made on its RTL before the metric select moved to stage 2 and had no
-result (Known issues), and its run at 33% on the present RTL was still going when this was written.
+result (Known issues). Its run at 33% on the present RTL had +0.354 ns of setup slack after global routing with 209
+hold buffers, and it was in its first detailed-routing iteration when this was written.
 
 kal_cons passes in its second run. That run routed again from the global route of its first run, which the flow had
 kept and which is the same on the same input, and its detailed routing repeated the first run's counts exactly before
@@ -301,13 +302,13 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   kal_tree's second run routed again from the global route of its first run, as kal_cons's did, and its counts
   followed those of kal_cons, which reached 0 in its twelfth iteration. The system stopped it in its fourth iteration
   when the machine ran out of memory beside a CI run and a gate-level build. Its routing was started again from the
-  same global route, and it was still running when this was written. Nearly all violations are Metal2 spacing faults
-  and shorts (24,542 and 22,665 of kal_list's second iteration). kal_rrec's run was stopped after its first iteration
-  so that kal_cons could start, and kal_list's in its fourth so that kal_tree could start, because its count had
-  almost stopped falling. In global routing, Metal2 and Metal3 carried 30% to 43% of their tracks in these units,
-  against 3% to 18% on Metal4 and Metal5, the pattern of kal_enc's run below. With the present layout settings these
-  units route slowly, and kal_list may not route at all. A lower placement density and more of Metal2 and Metal3 held
-  back in global routing are the likely remedy, and neither is among the present settings.
+  same global route, and it was in its second iteration when this was written. Nearly all violations are Metal2
+  spacing faults and shorts (24,542 and 22,665 of kal_list's second iteration). kal_rrec's run was stopped after its
+  first iteration so that kal_cons could start, and kal_list's in its fourth so that kal_tree could start, because its
+  count had almost stopped falling. In global routing, Metal2 and Metal3 carried 30% to 43% of their tracks in these
+  units, against 3% to 18% on Metal4 and Metal5, the pattern of kal_enc's run below. With the present layout settings
+  these units route slowly, and kal_list may not route at all. A lower placement density and more of Metal2 and Metal3
+  held back in global routing are the likely remedy, and neither is among the present settings.
 - kal_list's run before the masks were registered had +0.049 ns of setup slack after global routing, on `i_att[179]`
   to `o_final[184]`, where the attempt's A reached the final status through the payload and compare masks and the
   164-bit shadow compare of the second winner stage. A is constant for the attempt, so both masks are now registered
