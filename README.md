@@ -48,8 +48,8 @@ ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, Symb
 On a fresh clone, with the virtual environment and the ccache folder created from scratch, `.ci/run` passed in
 11 min 56 s on an 8-core machine of 24 GiB that was also running a gate-level run (241 pytest nodes in 10 min 52 s,
 one of them skipped, `make ci` done after 11 min 39 s). The last run, on the same RTL beside two layout runs of 4
-cores each at a lower priority, passed in 18 min 11 s. Without other load an earlier version with 180 nodes took
-14 min 50 s.
+cores each that had priority over it, passed in 40 min 49 s. Without other load an earlier version with 180 nodes
+took 14 min 50 s.
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
