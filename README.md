@@ -302,7 +302,7 @@ kal_cons, kal_srch, kal_tree and kal_list were not laid out under them.
   kal_tree's second run routed again from the global route of its first run, as kal_cons's did, and its counts
   followed those of kal_cons, which reached 0 in its twelfth iteration. The system stopped it in its fourth iteration
   when the machine ran out of memory beside a CI run and a gate-level build. Its routing was started again from the
-  same global route, and it was in its second iteration when this was written. Nearly all violations are Metal2
+  same global route, and it was in its third iteration when this was written. Nearly all violations are Metal2
   spacing faults and shorts (24,542 and 22,665 of kal_list's second iteration). kal_rrec's run was stopped after its
   first iteration so that kal_cons could start, and kal_list's in its fourth so that kal_tree could start, because its
   count had almost stopped falling. In global routing, Metal2 and Metal3 carried 30% to 43% of their tracks in these
