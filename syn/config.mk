@@ -53,18 +53,27 @@ PNR_UTILIZATION_kal_dec ?= 10
 PNR_PIN_ARGS_kal_dec ?= -min_distance 1 -min_distance_in_tracks
 # Its clock pin, one track from two data pins, left two Metal2 spacing faults, so it gets a stretch of edge alone
 PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
-# kal_sort has about 0.30 pins per um2 of cell area against kal_leaf's 0.25, and at 40% its first detailed-routing
-# iteration ended with 46,611 violations, so its core is sized for kal_leaf's pin density per um2 of core
-PNR_UTILIZATION_kal_sort ?= 33
-# kal_enc's first detailed-routing iteration at 40% ended with 48,603 violations, as many as kal_sort's, so its core
-# gets kal_sort's utilization. At 33% it ended with 48,537, because PLACE_DENSITY and not the core size sets how
-# closely its cells are packed, so the larger core only leaves room to spread them.
-PNR_UTILIZATION_kal_enc ?= 33
+# kal_list, kal_tree, kal_rrec, kal_enc and kal_sort reached global routing without overflow at a placement density
+# of 0.55 and then met 46,000 to 112,000 violations in their first detailed-routing iteration, nearly all Metal2
+# spacing faults and shorts, so they are placed less densely, and syn/fastroute.tcl holds back more of Metal2 and
+# Metal3 in them. The placer refuses a density below the core utilization, so their cores are sized below it.
+# kal_enc and kal_sort start lowest: a larger core alone at 0.55 left their counts as they were, because the density
+# and not the core size sets how closely the cells are packed (kal_enc: 48,603 at 40% and 48,537 at 33%).
+PNR_UTILIZATION_kal_list ?= 30
+PNR_UTILIZATION_kal_tree ?= 30
+PNR_UTILIZATION_kal_rrec ?= 30
+PNR_UTILIZATION_kal_enc ?= 28
+PNR_UTILIZATION_kal_sort ?= 28
+PNR_DENSITY_kal_list ?= 0.40
+PNR_DENSITY_kal_tree ?= 0.40
+PNR_DENSITY_kal_rrec ?= 0.40
+PNR_DENSITY_kal_enc ?= 0.35
+PNR_DENSITY_kal_sort ?= 0.35
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(UNIT)),40)
+export PLACE_DENSITY ?= $(or $(PNR_DENSITY_$(UNIT)),0.55)
 export PLACE_PINS_ARGS = $(PNR_PIN_ARGS_$(UNIT))
 export PRE_IO_PLACEMENT_TCL = $(PNR_PIN_TCL_$(UNIT))
 export CORE_MARGIN = 20
-export PLACE_DENSITY ?= 0.55
 export FASTROUTE_TCL = $(KALMIA_HOME)/syn/fastroute.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KALMIA_HOME)/syn/antenna.tcl
 export CORNERS = slow fast
