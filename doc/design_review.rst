@@ -97,7 +97,7 @@ path to the best-metric one.
      - ``make synth-unit`` per unit, and ``make synth`` of the whole design gives 762,570 cells with +0.76 ns of
        setup slack at the slow corner before placement, above the estimate (known issue). ``make pnr`` takes
        kal_tree and kal_sort at L=4, and neither has a finished layout under the final constraints yet (Layout
-       section of the README).
+       section of the README, and the earlier runs in the sign-off note).
    * - R16
      - The 2048x64 SRAM's slow-corner clock-to-output of about 9.05 ns leaves about 1 ns of the 10.4 ns period.
      - minor
