@@ -794,6 +794,69 @@ workers, start-up included.
 A packet offered in the cycle in which ``rst_n`` rises must have its first
 beat taken at the first rising edge with ``rst_n`` high.
 
+Decode rule tests
+~~~~~~~~~~~~~~~~~
+
+``test_top_spec_decode.py`` runs on ``kal_top`` the decode rules that the
+other top-level tests reach only in part. It uses the ring environment. Each
+case first checks in the model that its stimulus reaches the case it was built
+for, and every record is then compared with the model. CYCLES, which the record
+comparison of the other tests masks, must be 0 in each attempt that was not
+decoded and in a STALE_SLOT job, and nonzero in each attempt whose decode
+started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - dedup_keys
+     - Hits that differ only in A (the same bytes at A = 40 and 41), only in
+       the RNTI, or only in payload bit 0, 128 or 139 stay HIT. A group of
+       three keeps its middle member. AL8 and AL16 copies whose raw metrics and
+       metric ratios rank them in opposite orders keep the better ratio.
+       Zero-metric ties at E = 600 and 864, and a repeated entry, are kept by
+       the earlier member. The list runs forward and reversed.
+     - 501
+   * - dedup_at_deadline
+     - A deadline skips the better copy of a hit, so the worse copy stays HIT.
+       A group decoded before the tick is deduplicated as usual. A malformed
+       and an all-zero entry after the stop are SKIPPED. A STALE_SLOT job
+       before it has CYCLES 0.
+     - 502
+   * - gate_and_erase_edges
+     - METRIC_THR at the winner's metric and one below it, at E = 256 (where
+       the gate equals METRIC_THR) and at E = 1,728. ERASE_THR equal to a CCE
+       sum of 1,080 and of 2,592, and one above each.
+     - 503
+   * - shadow_margin_edges
+     - Near-RNTI DCIs at L = 8 and L = 4 with SHADOW_MARGIN at 0, one below,
+       at and one above the metric gap of the shadowing path, and 4,095. A
+       shadowed attempt leaves a worse hit with its payload as HIT. An RNTI
+       value listed twice gives MULTI and the lower index.
+     - 504
+   * - rate_recovery_edges
+     - Repetition sums where another order, or a clamp only at the end, would
+       flip the sign. Repetition sums that cancel to 0. Shortened and punctured
+       codes with exactly K and K - 1 nonzero recovered LLRs. Zero read-out
+       CCEs before strong CCEs that E does not reach, a read-out normalized
+       over three of eight CCEs, and DCIs on candidates not aligned to their
+       aggregation level.
+     - 505
+   * - large_metric_dedup
+     - AL16 hits with absolute metrics above 4,095, at METRIC_THR 9,710 (a
+       product just above 2^24) and 65,535. The pairs are chosen so that a
+       metric cut to 12 bits or saturated at 4,095 keeps the wrong member.
+     - 506
+
+The six tests simulate about 60,000 cycles and took 32 s of wall time with two
+workers beside two layout runs. The 13-bit sum of the shadow rule is not
+reached, because no near-RNTI stimulus we tried left the shadowing path with a
+nonzero metric. PBCH at SHADOW_MARGIN 0 and a GATED outcome at the last leaf
+are not run either.
+
 Requirement targets
 -------------------
 
