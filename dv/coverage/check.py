@@ -54,38 +54,107 @@ def read_points(merged):
     return points
 
 
-def read_exclusions(problems):
-    exclusions = []
+def parse_exclusions(problems):
+    """Entries of exclusions.txt, each with the lines it pins. An entry whose pins do not fit its range is left out."""
+    entries = []
+    entry = None
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if text.startswith("|"):
+            if entry is None:
+                problems.append(f"exclusions.txt:{number}: pinned line without an entry above it")
+            elif text != "|" and not text.startswith("| "):
+                problems.append(f'exclusions.txt:{number}: a pinned line must start with "| " or be a bare "|"')
+                entry["broken"] = True
+            else:
+                entry["pins"].append(text[2:].rstrip())
+            continue
+        entry = None
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.fullmatch(r'(\S+)\s+((\d+)(?:-(\d+))?)\s+"([^"]+)"\s+(\S.*)', text)
+        match = re.fullmatch(r"(\S+)\s+((\d+)(?:-(\d+))?)\s+([^|\s].*)", text)
         if not match:
-            problems.append(f"exclusions.txt:{number}: needs a file, a line or range, the quoted text of its first "
-                            "line, and a reason")
+            problems.append(f"exclusions.txt:{number}: needs a file, a line or range and a reason")
             continue
-        path, span, first, last, anchor, reason = match.groups()
-        first, last = int(first), int(last or first)
+        path, span, first, last, reason = match.groups()
+        entry = dict(file=path, span=span, first=int(first), last=int(last or first), reason=reason, line=number,
+                     pins=[], broken=False, points=0)
+        entries.append(entry)
 
-        # Anchor on the first line
-        source = REPO / path
-        lines = source.read_text().splitlines() if source.is_file() else []
-        if not 1 <= first <= last <= len(lines):
-            problems.append(f"exclusions.txt:{number}: {path} {span} is not a range of lines of an existing file")
+    kept = []
+    for entry in entries:
+        length = entry["last"] - entry["first"] + 1
+        if entry["broken"]:
             continue
-        if lines[first - 1].strip() != anchor:
-            problems.append(f'exclusions.txt:{number}: {path} {span} should start with "{anchor}" but line {first} '
-                            f'holds "{lines[first - 1].strip()}"')
+        if entry["first"] < 1 or length < 1:
+            problems.append(f"exclusions.txt:{entry['line']}: {entry['file']} {entry['span']} is not a range")
+        elif len(entry["pins"]) != length:
+            problems.append(f"exclusions.txt:{entry['line']}: {entry['file']} {entry['span']} has {length} "
+                            f"line{'s' * (length != 1)} but the entry pins {len(entry['pins'])}")
+        else:
+            kept.append(entry)
+    return kept
+
+
+def holds(lines, start, pins):
+    return [line.rstrip() for line in lines[start - 1:start - 1 + len(pins)]] == pins
+
+
+def read_exclusions(problems, notes):
+    """Entries placed on the lines that hold their pinned text now, which may have moved from the lines they name."""
+    exclusions = []
+    for entry in parse_exclusions(problems):
+        where = f"exclusions.txt:{entry['line']}: {entry['file']} {entry['span']}"
+        source = REPO / entry["file"]
+        if not source.is_file():
+            problems.append(f"{where} names no file")
             continue
-        exclusions.append(dict(file=path, first=first, last=last, reason=reason, line=number, used=False))
+        lines = source.read_text().splitlines()
+        pins = entry["pins"]
+        if entry["last"] <= len(lines) and holds(lines, entry["first"], pins):
+            exclusions.append(entry)
+            continue
+
+        # Moved range
+        starts = [start for start in range(1, len(lines) - len(pins) + 2) if holds(lines, start, pins)]
+        if len(starts) == 1:
+            entry["first"], entry["last"] = starts[0], starts[0] + len(pins) - 1
+            notes.append(f"{where} is now at {compress(range(entry['first'], entry['last'] + 1))}")
+            exclusions.append(entry)
+            continue
+        if starts:
+            found = ", ".join(compress(range(start, start + len(pins))) for start in starts)
+            problems.append(f"{where} is not in place and its pinned text is found at lines {found}, so the entry "
+                            "must name one of them")
+            continue
+
+        # Edited range
+        message = f"{where} no longer holds its {len(pins)} pinned lines"
+        for offset, pin in enumerate(pins):
+            number = entry["first"] + offset
+            actual = lines[number - 1].rstrip() if number <= len(lines) else None
+            if actual != pin:
+                if actual is None:
+                    held = "is past the end of the file"
+                elif actual.strip() == pin.strip():
+                    held = "is indented differently"
+                else:
+                    held = f'holds "{actual.strip()}"'
+                message += f': line {number} should hold "{pin.strip()}" but {held}'
+                break
+        firsts = [number for number, line in enumerate(lines, 1) if line.rstrip() == pins[0]]
+        lasts = [number for number, line in enumerate(lines, 1) if line.rstrip() == pins[-1]]
+        if len(firsts) == 1 and len(lasts) == 1 and 1 <= lasts[0] - firsts[0] + 1 != len(pins):
+            message += (f", and its first and last pinned lines are now at {firsts[0]} and {lasts[0]}, a range of "
+                        f"{lasts[0] - firsts[0] + 1} lines")
+        problems.append(message)
     return exclusions
 
 
 def excluded(exclusions, path, lines):
     for entry in exclusions:
         if entry["file"] == path and any(entry["first"] <= line <= entry["last"] for line in lines):
-            entry["used"] = True
+            entry["points"] += 1
             return True
     return False
 
@@ -111,14 +180,17 @@ def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover-point check of merged Verilator coverage")
     parser.add_argument("merged", type=Path)
     parser.add_argument("--report", type=Path)
+    parser.add_argument("--exclusions-only", action="store_true",
+                        help="check the exclusions against the merged data and leave out the goals and cover points")
     args = parser.parse_args()
 
     problems = []
+    notes = []
     if not args.merged.exists():
         print(f"{args.merged} is missing, so coverage cannot be checked")
         return 1
     points = read_points(args.merged)
-    exclusions = read_exclusions(problems)
+    exclusions = read_exclusions(problems, notes)
 
     # LINES AND BRANCHES PER RTL FILE
     line_counts = defaultdict(lambda: defaultdict(list))
@@ -134,6 +206,18 @@ def main():
         if kind == "branch" or comment in ARM_COMMENTS:
             branches[path][1] += 1
             branches[path][0] += count > 0
+
+    # EXCLUSIONS
+    counted = {path for (path, line, column, kind, comment, span) in points if kind in ("line", "branch")}
+    exclusion_report = [f"exclude {entry['file']} {compress(range(entry['first'], entry['last'] + 1))}, "
+                        f"{entry['points']} point{'s' * (entry['points'] != 1)}" for entry in exclusions]
+    exclusion_report += [f"moved {note}" for note in notes]
+    for entry in exclusions:
+        if not entry["points"]:
+            problems.append(f"exclusions.txt:{entry['line']}: matches no coverage point"
+                            + ("" if entry["file"] in counted else f", and {entry['file']} has none in the merge"))
+    if args.exclusions_only:
+        return finish(exclusion_report, problems, args.report)
 
     rows = []
     totals = [0, 0, 0, 0]
@@ -186,14 +270,14 @@ def main():
         problems.append(f"line coverage {line_percent:.1f}% is below {LINE_GOAL}%")
     if branch_percent < BRANCH_GOAL:
         problems.append(f"branch coverage {branch_percent:.1f}% is below {BRANCH_GOAL}%")
-    for entry in exclusions:
-        if not entry["used"]:
-            problems.append(f"exclusions.txt:{entry['line']}: matches no coverage point")
+    return finish(report + [""] + exclusion_report, problems, args.report)
 
+
+def finish(report, problems, path):
     text = "\n".join(report + [""] + problems) + "\n"
     print(text, end="")
-    if args.report:
-        args.report.write_text(text)
+    if path:
+        path.write_text(text)
     return 1 if problems else 0
 
 
