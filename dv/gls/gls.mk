@@ -73,7 +73,8 @@ gls-top: gls-tools
 	if [[ -n "$$failed" ]]; then echo "gls-top failed:$$failed"; exit 1; fi
 
 # One unit netlist under that unit's own cocotb tests, for example make gls-unit UNIT=kal_regs, which runs test_regs
-# unless TEST names another module. The kal_enc tests drive kal_enc_tb, which is built from RTL around the netlist.
+# unless TEST names another module. The kal_enc and kal_srch tests drive kal_enc_tb and kal_srch_tb, which are built
+# from RTL around the netlist.
 gls-unit: gls-tools
 	@test -n "$(UNIT)" || { echo "gls-unit: set UNIT"; exit 1; }
 	$(MAKE) --no-print-directory $(GLS_DIR)/$(UNIT)_flat.v

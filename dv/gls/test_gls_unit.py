@@ -16,6 +16,8 @@ BUILD_DIR = Path(os.environ.get("KAL_GLS_BUILD", REPO / "build" / "gls" / f"sim_
 # file lists of the RTL it holds besides the unit. The wrapper is built from RTL around the unit netlist.
 WRAPPERS = {
     "kal_enc": ("kal_enc_tb", "kal_enc_tb.u_enc", REPO / "dv" / "tb" / "kal_enc_tb.sv", ["kal_cons"]),
+    "kal_srch": ("kal_srch_tb", "kal_srch_tb.u_srch", REPO / "dv" / "tb" / "kal_srch_tb.sv",
+                 ["kal_llr_in", "kal_rrec", "kal_cons", "kal_core"]),
 }
 
 

@@ -136,7 +136,7 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - The gate-level checks run on unit netlists only, because the `make synth` netlist flattens to 2.3 million gates at 10.5 GB and did not finish in a simulator on our build machine.
 - For a unit inside the block `make gls-reset` shows only that its handshakes with other units are known while it is idle after reset, because those are its checked outputs.
 - The UCI test of `make gls-top` has run only in the kal_leaf and kal_enc group and the two groups that hold kal_list and kal_dec, so the other groups have run the PDCCH job alone.
-- `make gls-unit UNIT=kal_srch` has not been run and is expected to fail, because test_srch drives the kal_srch_tb wrapper and gls-unit builds no wrapper for kal_srch.
+- `make gls-unit` runs the unit tests of kal_enc and kal_srch on their full-size netlists only, so the reduced kal_srch build of the layout (ATTEMPTS = 12) has not been run on a netlist.
 - An equivalence run of kal_cons against its build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because kal_jobq accepts 48 and only an assertion checks it, so such builds are used for layout only.
 - A counter at 65,535 is checked at the top level only by counter_saturation in test_top_meet.py, which CI skips unless `KAL_MEET_LONG=1` is set, because it needs 738,700 cycles (609 s in the simulator).
