@@ -610,10 +610,12 @@ Gate-level simulation). The points below limit what they show.
 - With the generated functions split, the kal_list and kal_rrec group took
   5.6 GB in its two compile jobs, and Verilator alone took 5.8 GB on kal_tree
   (``make gls-top GROUP=kal_tree``).
-- ``make gls-unit UNIT=kal_enc`` runs test_enc on kal_enc_tb built around the
-  kal_enc netlist. ``make gls-unit UNIT=kal_srch`` has not been run, and it is
-  expected to fail the way kal_enc did, because test_srch drives the
-  kal_srch_tb wrapper and ``gls-unit`` builds no wrapper for kal_srch.
+- ``make gls-unit`` builds kal_enc_tb and kal_srch_tb from RTL around the
+  kal_enc and kal_srch netlists. All 11 tests of test_srch passed on the
+  full-size kal_srch netlist (84,250 cells) in 118.6 s of simulation, 18 min
+  16 s in all with synthesis beside two layout runs
+  (``make gls-unit UNIT=kal_srch``). The reduced build at ATTEMPTS = 12 has not
+  been run on a netlist.
 
 Proofs
 ------
@@ -677,7 +679,7 @@ Not run
   kal_rrec or kal_enc, nor on the present RTL of kal_sort.
 - The equivalence run of kal_cons against its build without LOG_N_MAX did not
   finish, so the two are equal only as far as the tests show.
-- The netlist of ``make synth`` has not been simulated to the end, and
-  ``make gls-unit UNIT=kal_srch`` has not been run.
+- The netlist of ``make synth`` has not been simulated to the end, and the
+  reduced kal_srch netlist has not been run in ``make gls-unit``.
 - The clock-tree trial with CTS_BUF_DISTANCE was not taken past the placement
   of one kal_jobq run.

@@ -1126,16 +1126,19 @@ test. A line is hit when every point on it is hit, and branches are the if,
 else and case arms and the two sides of each conditional operator. The macro
 models and the harness files are not counted. The check fails below 90 % of
 lines or branches, on an exclusion without a reason, one that matches nothing
-or one whose first line no longer holds its quoted text, and on any cover point
+or one whose pinned lines no longer match the RTL, and on any cover point
 below that was never hit. It also fails when a run that wrote results has no
 ``coverage.dat``, when no passing run is left to merge, when the merge holds a
 line that is not a coverage point, and when the report has no total line.
 
-Exclusions sit in ``dv/coverage/exclusions.txt``, one per line with the file,
-the line range, the text of the range's first line in double quotes and the
-reason. When an RTL edit moves the code of a range, the check fails and names
-the range, the quoted text and the text now on that line, and the range is then
-moved by hand. Only code that no input can reach is excluded, besides the
+Exclusions sit in ``dv/coverage/exclusions.txt``. Each entry gives the file,
+the line range and the reason, followed by every line of the range as the RTL
+holds it after ``| ``. The check fails when any of those lines is edited or the
+range grows or shrinks, and names the first line that differs. When the pinned
+text is found exactly once elsewhere in the same file, as after an edit above
+the range, the check takes the range from there and prints a ``moved`` line with
+the new numbers, and ``check.py --exclusions-only`` runs this part alone on a
+partial merge. Only code that no input can reach is excluded, besides the
 return arms in ``kal_pkg.sv`` and ``kal_list.sv`` that Verilator cannot count
 and whose reasons show them taken.
 
