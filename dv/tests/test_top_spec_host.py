@@ -12,8 +12,8 @@ from kal_pytest import run_top
 from kal_rings_env import RingsEnv
 from kal_top_env import MEM_BITS, MEM_HIGH
 from test_top import RNTIS, SCRAMBLE, place_dcis
-from test_top_host import IRQ, OFFSET, RegisterModel, check_map, low_job, malformed_high
-from test_top_meet import LONG_CANDS, start_meet, window
+from test_top_host import IRQ, IRQ_ALL, OFFSET, RegisterModel, check_map, low_job, malformed_high
+from test_top_meet import LONG_CANDS, sign, start_meet, window
 from test_top_meet import slot_packet as short_packet
 
 ADDRESS_MASK = (1 << 40) - 1
@@ -1195,9 +1195,113 @@ async def never_started(dut):
     env.finish()
 
 
+# CLEARS AT EACH COUNTED CAUSE
+
+
+async def post_cause(env, cause, tag):
+    """Posts one job that raises `cause` once published. Returns its ring, or None for the tick-driven cause."""
+    config = J.Config()
+    base = env.ring_base[0] + J.DESC_BYTES * env.producer[0]
+    if cause == "FETCH":
+        env.ram.add_error("read", base, J.DESC_BYTES, SLVERR, beats=(7,), bursts=1)
+        await env.post(0, bytes(env.rng.randrange(256) for _ in range(J.DESC_BYTES)), publish=False)
+        return 0
+    if cause == "UNSUPPORTED":
+        await env.post_uci(tag, [tag >> b & 1 for b in range(1013)], 1100, publish=False)
+        return 1
+    cands = [] if cause == "RESULT" else [Candidate(0, 1, 20, 0), Candidate(2, 1, 30, 1), Candidate(4, 0, 12, 2)]
+    job = await env.post_decode(PdcchJob(tag, RNTIS[:2], cands, 4, 0x5000 + tag % 0x100, SCRAMBLE), None, config,
+                                f"{cause} job 0x{tag:x}", publish=cause == "STALE_SLOT")
+    if cause == "AXI":
+        env.ram.add_error("read", job.read_addr, J.CAND_BYTES, DECERR, bursts=1)
+        job.expected = J.all_skipped(job.raw, J.JOB_AXI_ERROR)
+    if cause == "RESULT":
+        env.ram.add_error("write", job.result_addr, J.HEADER_BYTES, SLVERR, bursts=1)
+    if cause == "STALE_SLOT":
+        job.expected = J.all_skipped(job.raw, J.JOB_STALE_SLOT)
+        await env.wait_status(8, poll=4)
+    return 0
+
+
+@cocotb.test()
+async def clears_meet_causes(dut):
+    """ERR_COUNT_FETCH, ERR_COUNT_AXI, ERR_COUNT_RESULT, ERR_COUNT_STALE_SLOT and ERR_COUNT_UNSUPPORTED cleared from
+    two cycles before to two cycles after the cycle of their cause, and the IRQ_STATUS bit of each cleared from one
+    cycle before to one after. The clear applies first and the set wins, so both read 1 up to the cycle of the
+    cause and 0 after it. The cycle of the cause is where o_irq rises less one."""
+    env = await start_meet(dut, seed=713, high_size=4, low_size=4, deadline=15, wait=1, memory="error")
+    await env.enable()
+    tag = 0x7D00
+    for cause in ("FETCH", "AXI", "RESULT", "STALE_SLOT", "UNSUPPORTED"):
+        bit = IRQ["STALE_SLOT" if cause == "STALE_SLOT" else f"{cause}_ERROR" if cause in ("FETCH", "AXI", "RESULT")
+                  else cause]
+        counter = f"ERR_COUNT_{cause}"
+        await env.write("IRQ_ENABLE", bit)
+        delta = None
+        count = await env.read(counter)
+        seen = set()
+        trials = [(None, None), (None, None)] + [(counter, o) for o in (0, -1, 1, -2, 2)] + \
+            [("IRQ_STATUS", o) for o in (0, -1, 1)]
+        for trial, (target, offset) in enumerate(trials):
+            tag += 1
+            await env.write("IRQ_STATUS", IRQ_ALL)
+            ring = await post_cause(env, cause, tag)
+            await ClockCycles(dut.clk, 8)
+            at = window() + 4
+            if cause == "STALE_SLOT":
+                env.tick_at.add(at)
+                trigger = None
+            else:
+                trigger = env.axil.write_access(env.offset(f"{('HIGH', 'LOW')[ring]}_PRODUCER"), env.producer[ring],
+                                                at=at)
+            clear = None
+            if target is not None:
+                clear = env.axil.write_access(env.offset(target), bit if target == "IRQ_STATUS" else 0,
+                                              at=at + delta + offset - 1)
+            if trigger is not None:
+                await env.axil.finish(trigger)
+                start = trigger.accepted
+            else:
+                start = at
+            if clear is not None:
+                await env.axil.finish(clear)
+            await env.wait_consumer(ring, env.producer[ring], poll=16)
+            await ClockCycles(dut.clk, 20)
+            env.tick_at.clear()
+            rise = env.irq_rise_after(start)
+            if rise is None:
+                raise env.failure(f"{cause} trial {trial}: o_irq never rose")
+            event = rise - 1
+            if target is None:
+                env.expect(delta in (None, event - start), f"{cause}: the two calibration runs put the cause "
+                                                           f"{delta} and {event - start} cycles after the trigger")
+                delta = event - start
+                count += 1
+                await env.expect_reg(counter, count, f"{cause} calibration {trial}")
+                continue
+            meet = clear.accepted + 1 - event
+            seen.add((target == counter, sign(meet)))
+            label = f"{target} cleared {meet} cycles from the {cause} cause"
+            if target == counter:
+                count = 1 if meet <= 0 else 0
+                await env.expect_reg(counter, count, label)
+            else:
+                count += 1
+                await env.expect_reg(counter, count, label)
+                got = await env.read("IRQ_STATUS")
+                env.expect(bool(got & bit) == (meet <= 0), f"{label}: IRQ_STATUS 0x{got:x}")
+        cocotb.log.info(f"{cause}: cause {delta} cycles after its trigger, clears met it at {sorted(seen)}")
+        env.expect({(True, -1), (True, 0), (True, 1), (False, -1), (False, 0), (False, 1)} <= seen,
+                   f"{cause}: clears met the cause only at {sorted(seen)}")
+    await env.wait_idle()
+    env.check_results()
+    env.finish()
+
+
 TESTS = ["address_carry", "retire_on_last_response", "manager_stalls", "lite_channels_apart", "one_cycle_reset",
          "ring_strobes", "producer_moved_back", "abort_then_expiry", "packet_lengths",
-         "ro_writes_in_traffic", "busy_locks_rings", "never_started"]
+         "ro_writes_in_traffic", "busy_locks_rings", "never_started",
+         "clears_meet_causes"]
 
 
 @pytest.mark.top
