@@ -742,6 +742,21 @@ async def ring_strobes(dut):
         env.producer[ring] = 0
         await env.write("CTRL", CTRL_ENABLE)
 
+    # ABORT only through lane 0
+    waiting = await env.post_pdcch(0x7420, six_candidates(), 0x4242, None, "PDCCH waiting for its bank")
+    waiting.expected = J.all_skipped(waiting.raw, J.JOB_ABORTED)
+    await env.wait_status(8, poll=4)
+    await env.write("CTRL", 0xFFFFFFFF, strb=0b1110)
+    await ClockCycles(dut.clk, 40)
+    await env.expect_reg("STATUS", BUSY | 8, "ABORT written without lane 0")
+    await env.expect_reg("CTRL", CTRL_ENABLE, "ABORT written without lane 0")
+    await env.write("CTRL", CTRL_ENABLE | CTRL_ABORT, strb=0b0001)
+    await env.wait_status(BUSY | 2, 0, poll=4)
+    await env.expect_reg("CTRL", 0, "abort through lane 0")
+    await env.expect_reg("HIGH_CONSUMER", env.producer[0], "abort through lane 0")
+    got = await env.read("IRQ_STATUS")
+    env.expect(got & IRQ["ABORT_DONE"], f"IRQ_STATUS 0x{got:x} after the abort")
+
     # ranged tick fields checked on the merged value
     await env.write("DEADLINE_TICKS", 0x0000_0010, strb=0b0001)
     await env.expect_reg("DEADLINE_TICKS", 1, "DEADLINE_TICKS field 0 after the merge")
@@ -1298,10 +1313,134 @@ async def clears_meet_causes(dut):
     env.finish()
 
 
+# CONFIGURATION HELD PER JOB
+
+
+@cocotb.test()
+async def config_held_per_job(dut):
+    """METRIC_THR, ERASE_THR, NORM_TARGET and SHADOW_MARGIN written after a PDCCH job's first attempt has ended. Every
+    attempt of that job keeps the values it started with, and the next job takes the new ones. A job waiting for
+    its bank when they are written has not started, so it takes them too."""
+    env = SpecEnv(dut, seed=714)
+    await env.start()
+    await env.setup_rings(high_size=3, low_size=3)
+    rng = np.random.default_rng(714)
+    old = J.Config()
+    new = J.Config(metric_thr=300, erase_thr=2200, norm_target=13, shadow_margin=0)
+    values = {"METRIC_THR": new.metric_thr, "ERASE_THR": new.erase_thr, "NORM_TARGET": new.norm_target,
+              "SHADOW_MARGIN": new.shadow_margin}
+    cands = LONG_CANDS
+    packet = short_packet(rng, 0x90, cands)
+    bank = packet.bank()
+    await env.send(packet)
+
+    async def write_all(config):
+        for name, value in (("METRIC_THR", config.metric_thr), ("ERASE_THR", config.erase_thr),
+                            ("NORM_TARGET", config.norm_target), ("SHADOW_MARGIN", config.shadow_margin)):
+            await env.write(name, value)
+
+    # the two settings must give other records, or the test shows nothing
+    raw_probe = PdcchJob(0, RNTIS, cands, 8, 0x90, SCRAMBLE)
+    probe_raw = raw_probe.pack()
+    probe_cands = raw_probe.pack_candidates()
+    env.expect(J.decode_job(probe_raw, probe_cands, bank, old).pack() != J.decode_job(probe_raw, probe_cands, bank,
+                                                                                      new).pack(),
+               "the old and new configuration give the same records")
+
+    # WRITTEN AFTER THE FIRST ATTEMPT
+    await env.write("CTRL", CTRL_ENABLE)
+    first = await env.post_pdcch(0x7E01, cands, 0x90, bank, "PDCCH running over the writes")
+    for _ in range(5000):
+        if await env.read("ATTEMPT_CYCLES_LAST"):
+            break
+        await ClockCycles(dut.clk, 4)
+    await write_all(new)
+    await env.expect_reg("HIGH_CONSUMER", 0, "the writes landed after the job retired, so the test shows nothing")
+    second = await env.post_pdcch(0x7E02, cands, 0x90, bank, "PDCCH after the writes")
+    second.expected = J.decode_job(second.raw, second.cand_raw, bank, new)
+    await env.settle({0: 2})
+    for name, value in values.items():
+        await env.expect_reg(name, value, "after the first two jobs")
+
+    # WRITTEN WHILE A JOB WAITS FOR ITS BANK
+    await write_all(old)
+    later = short_packet(rng, 0x91, cands)
+    waiting = await env.post_pdcch(0x7E03, cands, 0x91, later.bank(), "PDCCH waiting over the writes")
+    waiting.expected = J.decode_job(waiting.raw, waiting.cand_raw, later.bank(), new)
+    await env.wait_status(8, poll=4)
+    await write_all(new)
+    await env.send(later)
+    await env.settle({0: 3})
+    env.check_results()
+    env.finish()
+
+
+# BANK RELEASE BEFORE THE RECORD
+
+
+@cocotb.test()
+async def bank_free_before_record(dut):
+    """A decode job holds its bank until its decode has finished, which is before its record is written. With the
+    record's last write response held, IN_USE has cleared, and a packet that needs the job's bank as the older
+    READY one is taken at once and lands there."""
+    env = SpecEnv(dut, seed=715)
+    await env.start()
+    await env.setup_rings(high_size=3, low_size=3)
+    env.HOLD_CYCLES = 3000
+    rng = np.random.default_rng(715)
+    cands = six_candidates()
+    banks = BankSet()
+    older = slot_packet(rng, 0xA0, cands, 4, zero=((16, 2), (20, 1)))
+    newer = slot_packet(rng, 0xA1, cands, 2)
+    for packet in (older, newer):
+        await env.send(packet)
+        banks.packet(packet)
+    await env.write("CTRL", CTRL_ENABLE)
+    job = await env.post_pdcch(0x7F01, cands, 0xA0, older.bank(), "PDCCH on the older bank", publish=False)
+    last = job.result_addr + len(job.expected.pack()) - 8
+    env.hold_last_beats = {last}
+    await env.publish_jobs(0)
+
+    # IN USE ONCE THE FIRST ATTEMPT HAS ENDED
+    for _ in range(5000):
+        if await env.read("ATTEMPT_CYCLES_LAST"):
+            break
+        await ClockCycles(dut.clk, 4)
+    got = await env.read("BANK0_STATUS")
+    env.expect(got >> 18 & 1, f"BANK0_STATUS 0x{got:x} without IN_USE while its job decodes")
+
+    def held():
+        return next((b for b in env.ram.bursts if b.channel == "write" and b.address <= last < b.address + 8 * b.beats),
+                    None)
+
+    for _ in range(10_000):
+        if held() is not None:
+            break
+        await ClockCycles(dut.clk, 4)
+    env.expect(held() is not None and held().done_cycle is None, "the record's last burst was not held")
+    status = await env.read("STATUS")
+    env.expect(status & BUSY, f"STATUS 0x{status:x} with the record's last response held")
+    await env.expect_reg("BANK0_STATUS", banks.status_word(0), "decode finished, record not answered")
+
+    # THE NEXT PACKET TAKES THE OLDER BANK AT ONCE
+    third = slot_packet(rng, 0xA2, cands, 1)
+    await env.send(third)
+    banks.packet(third)
+    env.expect(held().done_cycle is None, "the packet waited for the record's write response")
+    await env.expect_reg("BANK0_STATUS", banks.status_word(0), "third packet")
+    await env.expect_reg("BANK1_STATUS", banks.status_word(1), "third packet")
+    await env.expect_reg("HIGH_CONSUMER", 0, "third packet")
+    env.hold_last_beats = None
+    await env.settle({0: 1}, timeout=20_000)
+    env.check_results()
+    env.finish()
+
+
 TESTS = ["address_carry", "retire_on_last_response", "manager_stalls", "lite_channels_apart", "one_cycle_reset",
          "ring_strobes", "producer_moved_back", "abort_then_expiry", "packet_lengths",
          "ro_writes_in_traffic", "busy_locks_rings", "never_started",
-         "clears_meet_causes"]
+         "clears_meet_causes", "config_held_per_job",
+         "bank_free_before_record"]
 
 
 @pytest.mark.top
