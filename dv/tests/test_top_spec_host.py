@@ -1349,7 +1349,7 @@ async def config_held_per_job(dut):
 
     # WRITTEN AFTER THE FIRST ATTEMPT
     await env.write("CTRL", CTRL_ENABLE)
-    first = await env.post_pdcch(0x7E01, cands, 0x90, bank, "PDCCH running over the writes")
+    await env.post_pdcch(0x7E01, cands, 0x90, bank, "PDCCH running over the writes")
     for _ in range(5000):
         if await env.read("ATTEMPT_CYCLES_LAST"):
             break
@@ -1436,11 +1436,60 @@ async def bank_free_before_record(dut):
     env.finish()
 
 
+# BASE MOVED WITHOUT A SIZE WRITE
+
+
+@cocotb.test()
+async def base_moved(dut):
+    """BASE_LO and BASE_HI rewritten while the block is idle, without a SIZE write, so CONSUMER keeps its value. The
+    next descriptor is read from the new BASE + 64 CONSUMER, on both rings, after a move of BASE_LO alone, of
+    BASE_HI alone and of both."""
+    env = SpecEnv(dut, seed=716)
+    await env.start()
+    await env.setup_rings(high_size=3, low_size=3)
+    await env.write("CTRL", CTRL_ENABLE)
+    reads = []
+    for move, (low_bits, high_bits) in enumerate(((True, False), (False, True), (True, True))):
+        for ring, prefix in enumerate(("HIGH", "LOW")):
+            await run_empty(env, ring, 2, 0x8000 + 0x100 * move + 0x10 * ring)
+            await env.settle({ring: env.producer[ring]})
+            await env.write("CTRL", 0)
+            await env.wait_idle()
+
+            old = env.ring_base[ring]
+            line = (0x60 + 2 * move + ring) << 32
+            moved = old
+            if low_bits:
+                moved = moved & ~0xFFFFFFFF | (line - 0x800 + 0x40 * move) & 0xFFFFFFFF
+            if high_bits:
+                moved = moved & 0xFFFFFFFF | line & ~0xFFFFFFFF
+            env.windows.append((moved, moved + (J.DESC_BYTES << 3)))
+            if low_bits:
+                await env.write(f"{prefix}_BASE_LO", moved & 0xFFFFFFFF)
+            if high_bits:
+                await env.write(f"{prefix}_BASE_HI", moved >> 32)
+            consumer = await env.read(f"{prefix}_CONSUMER")
+            env.expect(consumer == env.producer[ring], f"{prefix}: CONSUMER {consumer} changed by a BASE write")
+            env.ring_base[ring] = moved
+
+            before = len(env.read_log)
+            await env.write("CTRL", CTRL_ENABLE)
+            job = (await run_empty(env, ring, 1, 0x8080 + 0x100 * move + 0x10 * ring))[0]
+            await env.settle({ring: env.producer[ring]})
+            fetched = sorted({a & ~0x3F for _, a, _ in env.read_log[before:] if a & ~0x3F != job.result_addr & ~0x3F})
+            reads.append(fetched)
+            env.expect(fetched == [moved + J.DESC_BYTES * consumer],
+                       f"{prefix} ring, BASE moved from 0x{old:x} to 0x{moved:x} with CONSUMER {consumer}: "
+                       f"descriptor read at {[hex(a) for a in fetched]}")
+    env.check_results()
+    env.finish()
+
+
 TESTS = ["address_carry", "retire_on_last_response", "manager_stalls", "lite_channels_apart", "one_cycle_reset",
          "ring_strobes", "producer_moved_back", "abort_then_expiry", "packet_lengths",
          "ro_writes_in_traffic", "busy_locks_rings", "never_started",
          "clears_meet_causes", "config_held_per_job",
-         "bank_free_before_record"]
+         "bank_free_before_record", "base_moved"]
 
 
 @pytest.mark.top
