@@ -457,8 +457,9 @@ async def manager_stalls(dut):
 @cocotb.test()
 async def lite_channels_apart(dut):
     """AXI4-Lite writes whose address and data come up to 45 cycles apart in either order, a second write's
-    address or data offered before the first write's other half, and reads in between. Every read returns the
-    newest write that has taken effect, two cycles after its later handshake."""
+    address or data offered before the first write's other half, and reads in between, then 24 writes and 24 reads
+    queued behind held responses. Every read returns the newest write that has taken effect, two cycles after its
+    later handshake."""
     env = SpecEnv(dut, seed=704)
     await env.start()
     manager = env.axil
@@ -491,6 +492,28 @@ async def lite_channels_apart(dut):
             await manager.finish(access)
         accesses += batch
         manager.hold["b"] = None
+
+    # 24 WRITES AND 24 READS WITH BOTH RESPONSES HELD
+    # The port may stall its readies, but no request may be lost, answered twice or answered out of order.
+    at = manager.now() + 2
+    manager.hold["b"] = manager.hold["r"] = lambda k, end=at + 120: k < end
+    batch = []
+    for step in range(48):
+        name = rng.choice(names)
+        if step % 2:
+            batch.append((name, manager.read_access(OFFSET[name] | rng.randrange(4), at=at + step // 4), None))
+        else:
+            value = rng.randrange(1 << 16)
+            batch.append((name, manager.write_access(OFFSET[name], value, at=at + step // 4,
+                                                     data_at=at + step // 4 + rng.randrange(-2, 3)),
+                          value & masks[name]))
+    for _, access, _ in batch:
+        await manager.finish(access)
+    manager.hold["b"] = manager.hold["r"] = None
+    for kind in ("read", "write"):
+        order = [access.response_window for _, access, _ in batch if access.kind == kind]
+        env.expect(order == sorted(order) and order[0] >= at + 120, f"held {kind} responses out of order or early")
+    accesses += batch
 
     writes = [(name, access, value) for name, access, value in accesses if access.kind == "write"]
     for name, access, value in writes:
