@@ -1508,11 +1508,51 @@ async def base_moved(dut):
     env.finish()
 
 
+# POWER-ON RESET OF ONE EDGE
+
+
+@cocotb.test()
+async def power_on_one_edge(dut):
+    """A power-on reset of a single clock edge over the random initial state. No port offers anything before
+    ENABLE, the map reads its reset values, the first packet lands in bank 0 and jobs on both rings match the
+    model."""
+    env = SpecEnv(dut, seed=717)
+    for name in ("s_axis_llr_tvalid", "m_axis_uci_tready", "i_slot_tick"):
+        getattr(dut, name).value = 0
+    await env.start(reset_cycles=1)
+    env.expect(env.reset_cycles == 1, f"{env.reset_cycles} edges in reset")
+    await check_map(env, RegisterModel(), "after one edge of power-on reset", every_word=True)
+    env.expect(env.axi_valid_cycles == 0 and env.uci_valid_cycles == 0,
+               f"m_axi valids high in {env.axi_valid_cycles} cycles and m_axis_uci in {env.uci_valid_cycles} before "
+               f"ENABLE")
+    env.expect(not env.read_log and not env.write_log, "memory accessed before ENABLE")
+
+    rng = np.random.default_rng(717)
+    cands = six_candidates()
+    packet = slot_packet(rng, 0xB0, cands, 4, zero=((16, 2), (20, 1)))
+    await env.send(packet)
+    banks = BankSet()
+    banks.packet(packet)
+    await env.expect_reg("BANK0_STATUS", banks.status_word(0), "first packet")
+    await env.expect_reg("BANK1_STATUS", 0, "first packet")
+    await env.setup_rings(high_size=3, low_size=3)
+    await env.post_pdcch(0x8101, cands, 0xB0, packet.bank(), "PDCCH")
+    await env.post_pdcch(0x8102, [], 0, None, "empty PDCCH")
+    uci = [await env.post_uci_at(0x8103, 200, 600, "UCI"), await env.post_uci_at(0x8104, 11, 100, "malformed UCI")]
+    await env.write("CTRL", CTRL_ENABLE)
+    await env.settle({0: 2, 1: 2})
+    env.check_results()
+    env.check_uci_stream(uci, peer=False)
+    await env.expect_reg("IRQ_STATUS", IRQ["DONE_HIGH"] | IRQ["DONE_LOW"] | IRQ["MALFORMED"], "end")
+    await env.expect_reg("ERR_COUNT_MALFORMED", 1, "end")
+    env.finish()
+
+
 TESTS = ["address_carry", "retire_on_last_response", "manager_stalls", "lite_channels_apart", "one_cycle_reset",
          "ring_strobes", "producer_moved_back", "abort_then_expiry", "packet_lengths",
          "ro_writes_in_traffic", "busy_locks_rings", "never_started",
          "clears_meet_causes", "config_held_per_job",
-         "bank_free_before_record", "base_moved"]
+         "bank_free_before_record", "base_moved", "power_on_one_edge"]
 
 
 @pytest.mark.top
