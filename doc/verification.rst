@@ -857,6 +857,122 @@ reached, because no near-RNTI stimulus we tried left the shadowing path with a
 nonzero metric. PBCH at SHADOW_MARGIN 0 and a GATED outcome at the last leaf
 are not run either.
 
+Host rule tests
+~~~~~~~~~~~~~~~
+
+``test_top_spec_host.py`` checks host-side rules of the interface specification
+that the other top-level tests leave out. Its environment runs on the error
+memory with a sparse store over all 40 address bits, so a lost carry lands on
+bytes never written. It checks in every cycle that each ``m_axi`` address and
+write beat keeps its valid and payload until its handshake. Every record is
+compared with the model, and the timing fields that the model comparison masks
+are checked by their rules: CYCLES is 0 for ALL_ZERO, ERASED, MALFORMED and
+SKIPPED attempts and for a STALE_SLOT job, above 0 for every decoded attempt
+and every UCI job that ran, and the job's CYCLES is at least the sum of its
+attempts'.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - address_carry
+     - Rings, candidate lists, UCI payloads and records across a 4 GB line,
+       with carries into bits 39:32 and bit 39. Both rings wrap twice at SIZE
+       2, and each descriptor is one 8-beat burst at BASE + 64 i. A result
+       write fails on the burst after the line and a descriptor read fails
+       above it, which RESULT_ERR_ADDR_*, FETCH_ERR_* and JOB_CYCLES_LAST must
+       show.
+     - 701
+   * - retire_on_last_response
+     - With the write response of a record's last burst held, CONSUMER, the
+       DONE bit and JOB_CYCLES_LAST keep their values and BUSY stays 1, for a
+       PDCCH record of several bursts and for a UCI header.
+     - 702
+   * - manager_stalls
+     - Every ``m_axi`` channel stalled at random with long response delays and
+       random rid, bid and rlast, and the LLR and UCI streams stalled, bit
+       exact.
+     - 703
+   * - lite_channels_apart
+     - AXI4-Lite address and data up to 45 cycles apart in either order, a
+       second write's half offered before the first write's other half, and
+       24 writes and 24 reads queued behind held responses.
+     - 704
+   * - one_cycle_reset
+     - A reset of one edge with an LLR packet, a stalled UCI packet, a held
+       result response, a held descriptor read, a half-taken register write
+       and a held read response, and a slot tick in the reset edge. Accesses
+       in the first cycle after it, the whole map, bank 0 for the next packet
+       and jobs on both rings after it.
+     - 705
+   * - ring_strobes
+     - SIZE through one lane with CONSUMER not 0, in and out of range, the
+       next fetch from entry 0, PRODUCER merged over two lanes at SIZE 12 and
+       9, tick fields on their merged value, and ABORT only through lane 0.
+     - 706
+   * - producer_moved_back
+     - PRODUCER moved back over a waiting job. The block fetches on around the
+       ring from CONSUMER until its fetch index meets PRODUCER.
+     - 707
+   * - abort_then_expiry
+     - The expiring tick from the abort's cycle to eight cycles after it
+       raises no DEADLINE. A tick well before the abort ends the job on its
+       deadline instead.
+     - 708
+   * - packet_lengths
+     - One-beat packets back to back, a 14-beat packet with one CCE, bank
+       choice, MALFORMED attempts on empty banks, expiry, and packets of 1,728
+       and 1,729 beats.
+     - 709
+   * - ro_writes_in_traffic
+     - Writes to the read-only registers, zero writes to IRQ_STATUS and ENABLE
+       writes to CTRL back to back through 64 jobs, failing descriptor reads,
+       slot ticks and a decode. Every index step, tick, count, log and cycle
+       register must land.
+     - 710
+   * - busy_locks_rings
+     - BASE and SIZE of both rings ignore writes with ENABLE 0 while BUSY comes
+       from a held descriptor, candidate-list or payload read, or a held result
+       response. PRODUCER takes its writes.
+     - 711
+   * - never_started
+     - STALE_SLOT by WAIT_TICKS or by a later slot, and ABORTED while waiting,
+       have CYCLES 0 and set JOB_CYCLES_LAST to 0.
+     - 712
+   * - clears_meet_causes
+     - The counters of FETCH_ERROR, AXI_ERROR, RESULT_ERROR, STALE_SLOT and
+       UNSUPPORTED cleared from two cycles before to two after their cause, and
+       each IRQ_STATUS bit from one before to one after, with the cause's cycle
+       taken from the rise of ``o_irq``.
+     - 713
+   * - config_held_per_job
+     - The four configuration registers written after a job's first attempt
+       leave that job unchanged, and the next job takes them. So does a job
+       that waits for its bank while they are written.
+     - 714
+   * - bank_free_before_record
+     - With a record's last response held, IN_USE has cleared and the next
+       packet takes that bank at once.
+     - 715
+   * - base_moved
+     - BASE_LO, BASE_HI or both moved while idle, without a SIZE write. The
+       next descriptor is read at the new BASE + 64 CONSUMER on both rings.
+     - 716
+   * - power_on_one_edge
+     - A power-on reset of one edge over the random initial state, then the
+       map, the first bank and jobs on both rings.
+     - 717
+
+The seventeen tests simulate about 99,000 cycles, and beside two layout runs
+they took 69 s of wall time with two workers. power_on_one_edge was also run
+by hand on twelve more initial-state seeds, and every one passed. The
+specification gives no minimum reset length, and the header CYCLES of a
+MALFORMED job and of a PDCCH job with no candidates are not checked, because
+the specification does not say whether such jobs start.
+
 Requirement targets
 -------------------
 
