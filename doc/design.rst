@@ -582,9 +582,11 @@ Construction tables (kal_cons)
 
 kal_cons builds the cons_tables_t of one attempt into the spare half of a double buffer while the current half is
 read. It takes K (information bits with CRC, without PC bits), E, log2 N, n_PC, n_PC^wm and I_IL from one of two
-request ports, one for kal_srch and one for kal_enc. Decode and UCI jobs never overlap and a request is sampled only
-with its build pulse, so the build and swap pulses of the two ports are ORed and the parameters of the encoder port are
-taken in the cycle of its own build pulse. Assertions check that the two ports never pulse in the same cycle.
+request ports, one for kal_srch and one for kal_enc. A build for an attempt that a deadline or an abort dropped can
+still run when the decode job has ended and a UCI job starts, so kal_enc pulses its port only while kal_cons is idle,
+as kal_srch does. A request is sampled only with its build pulse, so the build and swap pulses of the two ports are
+ORed and the parameters of the encoder port are taken in the cycle of its own build pulse. Assertions check that the
+two ports never pulse in the same cycle.
 
 - The frozen mask starts all ones. The reliability sequence is walked from the most reliable end, eight entries per
   cycle. An entry counts if it is below N and not pre-frozen. Pre-freezing (38.212 clause 5.4.1.1) is computed per

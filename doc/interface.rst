@@ -308,11 +308,13 @@ cycle before goes ahead of it.
 A PDCCH job with a candidate count of 0 and a job that is malformed do not wait
 for a bank. They end at once and write their header.
 
-Results are written one job at a time. When a high-ring job and a low-ring job
-both wait for their result write, the high-ring job goes first, unless the
-previous result write was for the high ring. A low-ring job with a final
-status therefore waits for at most one high-ring result write, including one
-already in progress.
+Results are written one job at a time. A descriptor read error takes its turn
+at the result writer in the same way, although it writes nothing, and its
+CONSUMER step is made in that turn. When a high-ring entry and a low-ring entry
+both wait for the writer, the high-ring entry goes first, unless the writer's
+previous turn was for the high ring, a descriptor read error included. A
+low-ring job with a final status therefore waits for at most one high-ring
+turn, including one already in progress.
 
 PDCCH and PBCH jobs
 ~~~~~~~~~~~~~~~~~~~
@@ -331,7 +333,10 @@ another hit are marked DUPLICATE, and only then is the result written, so every
 status in a result is final.
 
 Configuration registers METRIC_THR, ERASE_THR, NORM_TARGET and SHADOW_MARGIN
-are sampled when a job starts on the engine and hold for the whole job.
+are sampled when a decode job's first attempt starts, which is after its
+descriptor has been read and its bank has been locked, and they hold for the
+whole job. A write while the job's descriptor is read or while the job waits
+for its bank therefore applies to that job.
 
 UCI jobs
 ~~~~~~~~
@@ -666,7 +671,9 @@ BANKn_STATUS shows bank n. STATE is 0 EMPTY (not filled since reset),
 that started on the bank. IN_USE is 1 while a decode job holds the bank
 (section Matching and stale slots).
 TICKS_LEFT is the number of slot ticks until the bank expires while it is
-READY, and 0 otherwise. CCES is the number of complete CCEs received, 0 to 128.
+READY, and 0 otherwise. CCES is the number of complete CCEs of the last packet
+that ended on the bank, 0 to 128. It reads 0 from the first beat of a packet
+until its last beat.
 
 FETCH_ERR_* holds the ring, index and address of the last descriptor read that
 failed. RESULT_ERR_ADDR_* holds the address of the first failing burst of the
@@ -1752,9 +1759,12 @@ Unit interface of kal_cons
 kal_cons builds the tables of section Construction into the spare half of a
 double buffer while kal_core or kal_enc reads the current half. It has two
 request ports with the same fields, the ``i_srch_*`` port driven by kal_srch and
-the ``i_enc_*`` port driven by kal_enc. Decode and UCI jobs never overlap, so
-the two ports never pulse ``build`` or ``swap`` in the same cycle, and
-assertions check this.
+the ``i_enc_*`` port driven by kal_enc. A decode job can end while kal_cons
+still builds for an attempt that a deadline or an abort dropped, so a UCI job
+can start beside that build. kal_srch pulses its port only while its job
+runs, kal_enc pulses its own only while the UCI job runs, and both pulse only
+while ``o_busy`` is low. The UCI build therefore waits for the dropped build to
+end, and the two ports never pulse in the same cycle, which assertions check.
 
 A build takes the parameters of the port whose ``build`` pulse is high, and
 only in that cycle. The other port's values and later values are ignored. A
