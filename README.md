@@ -147,3 +147,13 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - A bank whose lock is granted in the cycle of its expiry pulse reads READY with IN_USE set in that cycle although kal_jobq refuses the grant, because clearing it there would put the expiry pulse straight onto `tready`. The bank model of the kal_jobq proof still holds a refused lock until the request drops.
 - When the WAIT_TICKS-th tick beats a new grant, or a decode ends, the bank lock clears one cycle after kal_jobq drops its request, so a waiting packet can see `tready` low one cycle longer than needed, and no data is lost.
 - Every Verilator run drives `clk` and `rst_n` low before the first evaluation through a cocotb start-up step that repeats cocotb 2.1's own step list with two private names, so it must be checked again on a cocotb upgrade.
+- A candidate with an odd FIRST_CCE makes the read-out fetch one SRAM word past its last CCE, which may never have been written, and although its lanes are masked, the known-data assertion of kal_ram_1p would fire on that legal read in a four-state simulator (found by reading kal_llr_norm, not simulated).
+- The `$isunknown` assertions on the read data of kal_ram_1p, kal_ram_2p, kal_regarray, kal_tree and kal_rrec cannot fire in Verilator, which is two-state, so unknown SRAM data is checked only by the gate-level reset run on Icarus.
+- kal_srch starts a construction build for each candidate before its read-out verdict, so an ALL_ZERO or ERASED candidate holds back the next prepare for up to one build (about 133 cycles).
+- kal_srch_rec counts the statuses and lists the hits of a job in one pass over its 48 records, so a job's end takes up to 48 cycles more than a parallel count would.
+- kal_jobq.sv holds about 780 lines of logic, past the 600 at which the house style splits a module, because it is split only when two-segment UCI encoding changes it and it is laid out again.
+- kal_rrec keeps its 8,192-bit channel double buffer in flops outside kal_regarray, the one wide flop store without a wrapper.
+- Descriptor offsets, record bit positions and a few stage numbers are bare literals in kal_jobq_desc, kal_jobq_wr, kal_srch_pkg, kal_llr_norm and kal_dec instead of named package fields.
+- kal_regs's `a_abort_pulse_once` checks only that `o_abort` comes while an abort is pending and not that it is a single pulse, and kal_fg and kal_jobq_desc carry no assertions.
+- kal_jobq's `ring_base_r`, a per-cycle copy of the ring configuration, is not reset, and some flops that drive output ports directly in kal_leaf, kal_list and kal_psum lack the `_r` suffix.
+- The specification does not say whether a MALFORMED job or a PDCCH job with no candidates starts, so the header CYCLES of such a record is not checked by any test.
