@@ -277,6 +277,14 @@ async def build(dut, case, port="srch"):
     return cycles
 
 
+async def wait_built(dut):
+    for _ in range(2 * BUILD_CYCLES_MAX):
+        if int(dut.o_built.value):
+            return
+        await FallingEdge(dut.clk)
+    raise AssertionError("build hangs")
+
+
 async def swap(dut, port="srch"):
     await FallingEdge(dut.clk)
     getattr(dut, f"i_{port}_swap").value = 1
@@ -369,9 +377,12 @@ async def double_buffer_holds_current(dut):
 
     await FallingEdge(dut.clk)
     await pulse_build(dut, second, "enc")
+    cycles = 1
     while int(dut.o_built.value) == 0:
         assert int(dut.o_tables.value) == current, "current tables changed during a build"
         await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles <= 2 * BUILD_CYCLES_MAX, "build hangs"
     assert int(dut.o_tables.value) == current
     check_tables(split_tables(current), first)
     await swap(dut, "enc")
@@ -392,8 +403,7 @@ async def swap_and_build_in_one_cycle(dut):
         getattr(dut, f"i_{port}_swap").value = 1
         await pulse_build(dut, second, port)
         getattr(dut, f"i_{port}_swap").value = 0
-        while int(dut.o_built.value) == 0:
-            await FallingEdge(dut.clk)
+        await wait_built(dut)
         check_tables(split_tables(int(dut.o_tables.value)), first)
         await swap(dut, port)
         check_tables(split_tables(int(dut.o_tables.value)), second)
@@ -419,8 +429,7 @@ async def build_takes_the_pulsing_port_parameters(dut):
         getattr(dut, f"i_{port}_build").value = 0
         # the pulsing port changes its values while the build runs, the other keeps its own
         drive(dut, port, decoy_for(requests[port], requests[other(port)]))
-        while int(dut.o_built.value) == 0:
-            await FallingEdge(dut.clk)
+        await wait_built(dut)
         await swap(dut, other(port))
         check_tables(split_tables(int(dut.o_tables.value)), requests[port])
 

@@ -6,7 +6,7 @@ import pytest
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, SimTimeoutError, with_timeout
 
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
@@ -23,6 +23,7 @@ E_MAX = 8192
 N_MAX_LOG2 = 10
 LOG_N_MAX = int(os.environ.get("ENC_LOG_N_MAX", N_MAX_LOG2))  # size of the build under test
 JOB_TIMEOUT = 4000
+PACKET_TIMEOUT = 20_000  # cycles from check_packet to the end of its packet
 
 
 # CASES
@@ -213,9 +214,20 @@ class Bench:
         return await self.wait_done()
 
     async def check_packet(self, a, e, n, payload, label=""):
-        frame = await self.sink.recv(compact=False)
+        label = label or f"A={a} E={e} N={n}"
+        try:
+            frame = await with_timeout(self.sink.recv(compact=False), PACKET_TIMEOUT * CLOCK_NS, "ns")
+        except SimTimeoutError:
+            raise AssertionError(f"{label}: no whole packet within {PACKET_TIMEOUT} cycles") from None
         _, expected = encode_uci(np.array(payload), e, n or None)
-        check_frame(frame, np.asarray(expected), e, label or f"A={a} E={e} N={n}")
+        check_frame(frame, np.asarray(expected), e, label)
+
+    async def wait_sink_active(self, limit=JOB_TIMEOUT):
+        for _ in range(limit):
+            if self.sink.active:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"no beat on m_axis_uci within {limit} cycles")
 
 
 def check_frame(frame, expected, e, label):
@@ -357,8 +369,7 @@ async def long_stall(dut):
     payload = random_payload(rng, a)
     bench.backpressure(1.0)
     await bench.run_job(a, e, n, payload)
-    while not bench.sink.active:
-        await RisingEdge(dut.clk)
+    await bench.wait_sink_active()
     await ClockCycles(dut.clk, 100)
     bench.sink.pause = True
     await ClockCycles(dut.clk, 2000)
@@ -473,6 +484,7 @@ async def throughput(dut):
         while not dut.o_uci_idle.value:
             await FallingEdge(dut.clk)
             drain += 1
+            assert drain <= PACKET_TIMEOUT, f"A={a} E={e}: o_uci_idle low {drain} cycles after the packet buffered"
         await bench.check_packet(a, e, n, payload)
         beats = -(-e // OUT_WORD_BITS)
         dut._log.info("A=%d E=%d N=%d: buffered after %d cycles (%.1f coded bits per cycle), %d beats drained in "

@@ -2,12 +2,13 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 import kal_sim
 
 CLOCK_NS = 10
+HANDSHAKE_CYCLES = 1000  # longest wait for one AXI4-Lite handshake or response
 
 # REGISTER MAP OF THE SPECIFICATION
 RO, RW, W1C, WC, CTRL = "RO", "RW", "W1C", "WC", "CTRL"
@@ -123,12 +124,20 @@ def make_master(dut):
     return AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
 
 
+async def bounded(access, label):
+    """Awaits one register access, failing when its handshakes take more than HANDSHAKE_CYCLES."""
+    try:
+        return await with_timeout(access, HANDSHAKE_CYCLES * CLOCK_NS, "ns")
+    except SimTimeoutError:
+        raise AssertionError(f"{label}: no AXI4-Lite response within {HANDSHAKE_CYCLES} cycles") from None
+
+
 async def read(master, offset):
-    return await master.read_dword(offset)
+    return await bounded(master.read_dword(offset), f"read of 0x{offset:03x}")
 
 
 async def write(master, offset, value):
-    await master.write_dword(offset, value)
+    await bounded(master.write_dword(offset, value), f"write of 0x{offset:03x}")
 
 
 async def write_bytes(master, offset, data, strb):
@@ -136,7 +145,7 @@ async def write_bytes(master, offset, data, strb):
     lanes = [i for i in range(4) if strb >> i & 1]
     first, last = lanes[0], lanes[-1]
     assert lanes == list(range(first, last + 1))
-    await master.write(offset + first, data.to_bytes(4, "little")[first:last + 1])
+    await bounded(master.write(offset + first, data.to_bytes(4, "little")[first:last + 1]), f"write of 0x{offset:03x}")
 
 
 async def raw_write(dut, offset, data, strb=0xF, in_write_cycle=None):
@@ -149,7 +158,10 @@ async def raw_write(dut, offset, data, strb=0xF, in_write_cycle=None):
     dut.s_axil_wvalid.value = 1
     dut.s_axil_bready.value = 0
     aw_pending = w_pending = True
+    waited = 0
     while aw_pending or w_pending:
+        waited += 1
+        assert waited <= HANDSHAKE_CYCLES, f"write of 0x{offset:03x}: awready or wready low for {waited} cycles"
         aw_fire = aw_pending and int(dut.s_axil_awready.value) == 1
         w_fire = w_pending and int(dut.s_axil_wready.value) == 1
         await RisingEdge(dut.clk)
@@ -177,11 +189,17 @@ async def raw_read(dut, offset):
     dut.s_axil_araddr.value = offset
     dut.s_axil_arvalid.value = 1
     dut.s_axil_rready.value = 1
-    while int(dut.s_axil_arready.value) == 0:
+    for waited in range(HANDSHAKE_CYCLES + 1):
+        if int(dut.s_axil_arready.value):
+            break
+        assert waited < HANDSHAKE_CYCLES, f"read of 0x{offset:03x}: arready low for {waited} cycles"
         await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.s_axil_arvalid.value = 0
-    while int(dut.s_axil_rvalid.value) == 0:
+    for waited in range(HANDSHAKE_CYCLES + 1):
+        if int(dut.s_axil_rvalid.value):
+            break
+        assert waited < HANDSHAKE_CYCLES, f"read of 0x{offset:03x}: no rvalid {waited} cycles after the address"
         await FallingEdge(dut.clk)
     assert int(dut.s_axil_rresp.value) == 0
     value = int(dut.s_axil_rdata.value)
