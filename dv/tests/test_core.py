@@ -504,7 +504,15 @@ async def core_winner(dut):
 async def core_latency(dut):
     clean, noise = latency_cases()
     failures, cycles, profiles = await run_cases(dut, clean + noise)
+
+    # CYCLES is the core's own count, so it must equal the cycles from i_start to o_done at the ports.
+    for name, profile in profiles.items():
+        if profile["counted"] != cycles[name]:
+            failures.append(f"{name}: o_done {profile['counted']} cycles after the start, result field {cycles[name]}")
     for case in clean:
+        if case.expected["status"] != HIT:
+            failures.append(f"{case.name}: the model ends it {STATUS_NAMES[case.expected['status']]}, not HIT, so it "
+                            f"does not run every leaf")
         if case.name in cycles:
             dut._log.info(f"{case.name}: {cycles[case.name]} cycles per attempt")
             if cycles[case.name] > LATENCY_TARGET:

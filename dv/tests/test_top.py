@@ -1,4 +1,5 @@
 import random
+from collections import Counter
 from pathlib import Path
 
 import cocotb
@@ -22,6 +23,8 @@ FIGURES = Path(kal_sim.REPO) / "build" / "top" / "figures.txt"
 LATENCY_LIMIT = 1200
 NOISE_LIMIT = 600
 CAPACITY_LIMIT = 67_200
+ATT_NAMES = {value: name for name, value in ATT.items()}
+CAND_ADDR_MASK = 0xFF_FFFF_FFF8  # address bits that a descriptor's list address keeps
 
 # STIMULUS
 
@@ -842,6 +845,15 @@ async def reset_cases(dut):
 # LATENCY AND CAPACITY
 
 
+def job_span(env, cand_addr, cand_len, result_addr):
+    """Cycles from the first read of a job's candidate list to the first write of its result record, at the ports."""
+    reads = [c for c, address, _ in env.read_log if cand_addr <= address < cand_addr + cand_len]
+    writes = [c for c, address, _ in env.write_log if address == result_addr]
+    assert reads and writes, f"candidate list at 0x{cand_addr:x} read {len(reads)} times, result at " \
+        f"0x{result_addr:x} written {len(writes)} times"
+    return min(writes) - min(reads)
+
+
 @cocotb.test()
 async def latency(dut):
     """Covers: target Latency (1,200 cycles per attempt over A=12..140, noise-only average 600 at A=40 and A=140),
@@ -854,23 +866,38 @@ async def latency(dut):
     slot = SlotBuilder(rng)
     clean = [Candidate(8 * i, 3, a, i % 4) for i, a in enumerate(sizes)]
     place_dcis(rng, slot, clean, [RNTIS[7 - i] for i in range(len(sizes))], sigma=6.0)
-    noise = [Candidate(64 + 8 * (i % 8), 3, 40 if i < 24 else 140, i % 4) for i in range(48)]
+
+    # Each of the 24 noise attempts at one A pairs one of eight CCE positions with its own scrambling, so no two of
+    # them decode the same LLRs.
+    noise = [Candidate(64 + 8 * (i % 8), 3, 40 if i < 24 else 140, (i // 8) % 4) for i in range(48)]
     packet = slot.packet(500)
     await env.send(packet)
     bank = packet.bank()
-    addresses = []
+    jobs = []
     for tag, cands in ((0xA001, clean), (0xA002, noise[:24]), (0xA003, noise[24:])):
-        _, _, address = await post_pdcch(env, board, PdcchJob(tag, RNTIS, cands, 8, 500, SCRAMBLE), bank, config,
-                                         f"latency 0x{tag:x}")
-        addresses.append(address)
+        job = PdcchJob(tag, RNTIS, cands, 8, 500, SCRAMBLE)
+        _, cand_raw, address = await post_pdcch(env, board, job, bank, config, f"latency 0x{tag:x}")
+        jobs.append((address, job.cand_addr & CAND_ADDR_MASK, len(cand_raw)))
+    expected = [board.expected[-3 + i][1] for i in range(3)]
     await run_and_check(env, board, 3)
-    cycles = [[r["cycles"] for r in J.unpack_result(env.read_result(a))["records"]] for a in addresses]
+    cycles = [[r["cycles"] for r in J.unpack_result(env.read_result(a))["records"]] for a, _, _ in jobs]
+    statuses = [[ATT_NAMES[att.status] for att in result.attempts] for result in expected]
     worst = max(cycles[0])
     record_figure(f"latency: largest attempt {worst} cycles at N=512 L=8 eight RNTIs A=12..140 "
                   f"({dict(zip(sizes, cycles[0]))}), limit {LATENCY_LIMIT} (make test)")
     averages = [sum(c) / len(c) for c in cycles[1:]]
     record_figure(f"latency: noise-only average {averages[0]:.0f} cycles at A=40 and {averages[1]:.0f} at A=140, "
                   f"limit {NOISE_LIMIT} (make test)")
+
+    # CYCLES is the design's own count, so each job's attempts must fit in the job's span at the ports.
+    spans = [job_span(env, cand_addr, cand_len, address) for address, cand_addr, cand_len in jobs]
+    for (address, _, _), span, counts, names in zip(jobs, spans, cycles, statuses):
+        cocotb.log.info(f"latency job at 0x{address:x}: attempts {dict(Counter(names))}, CYCLES sum {sum(counts)}, "
+                        f"{span} cycles from the list read to the result write ({span / len(counts):.0f} per attempt)")
+        assert all(counts), f"job at 0x{address:x}: an attempt reports 0 cycles: {counts}"
+        assert sum(counts) <= span, f"job at 0x{address:x}: CYCLES add up to {sum(counts)}, but the job took {span}"
+    assert statuses[0] == ["HIT"] * len(sizes), f"clean attempts ended {statuses[0]}"
+    assert "HIT" not in statuses[1] + statuses[2], f"noise-only attempts ended {statuses[1:]}"
     attempt_max = await env.read("ATTEMPT_CYCLES_MAX")
     assert attempt_max >= max(max(c) for c in cycles), "ATTEMPT_CYCLES_MAX below an attempt's CYCLES"
     env.finish()
@@ -890,18 +917,23 @@ async def capacity(dut):
     dcis = [Candidate(8 * i, 3, 140, i % 4) for i in range(16)]
     place_dcis(rng, slot, dcis, [RNTIS[i % 8] for i in range(16)], sigma=6.0)
     packet = slot.packet(501)
-    await post_pdcch(env, board, PdcchJob(0xA010, RNTIS, dcis * 3, 8, 501, SCRAMBLE), packet.bank(), J.Config(),
-                     "capacity")
+    _, _, result_addr = await post_pdcch(env, board, PdcchJob(0xA010, RNTIS, dcis * 3, 8, 501, SCRAMBLE),
+                                         packet.bank(), J.Config(), "capacity")
+    expected = board.expected[-1][1]
     await ClockCycles(dut.clk, 200)
     await env.send(packet)
     last_beat = env.cycle
     writes_before = len(env.write_log)
     await env.wait_consumer(0, 1, timeout=200_000)
-    result_cycle = min(c for c, _, _ in env.write_log[writes_before:])
+    record_end = result_addr + len(expected.pack())
+    record_writes = [c for c, address, _ in env.write_log[writes_before:] if result_addr <= address < record_end]
+    assert record_writes, "no write of the capacity result record"
     board.check()
-    capacity = result_cycle - last_beat
+    decoded = sum(att.status in J.DECODED for att in expected.attempts)
+    assert decoded == 48, f"the model decodes {decoded} of the 48 attempts"
+    first, capacity = min(record_writes) - last_beat, max(record_writes) - last_beat
     record_figure(f"capacity: 48 attempts at N=512 L=8 eight RNTIs ended {capacity} cycles after the last LLR beat "
-                  f"(first result beat), limit {CAPACITY_LIMIT} (make test)")
+                  f"(last result burst, the first {first}), limit {CAPACITY_LIMIT} (make test)")
     env.finish()
     assert capacity <= CAPACITY_LIMIT, f"48 attempts took {capacity} cycles"
 
