@@ -140,7 +140,7 @@ async def random_attempts_end_in_bound(dut):
     """Random codes, channels, aborts and resets: every attempt ends within the design's cycle bounds."""
     await reset(dut)
     statuses = await run_attempts(dut, random.Random(0xB0D), 400, start_on_done=False)
-    for status in (ATT_HIT, ATT_NO_HIT, ATT_EARLY_STOP, ATT_GATED, ATT_ABORTED):
+    for status in (ATT_HIT, ATT_NO_HIT, ATT_EARLY_STOP, ATT_GATED, ATT_ABORTED, "reset"):
         assert statuses.get(status, 0) > 0, f"no attempt ended with status {status}: {statuses}"
 
 

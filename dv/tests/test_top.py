@@ -8,9 +8,11 @@ import py3gpp
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+import kal_model as km
 import kal_sim
 from kal_pytest import run_top
 from kal_model import job as J
+from kal_model.construction import MODE_PDCCH, build_code, select_log2_n
 from kal_model.encoder import encode_dci
 from kal_model.frontend import CCE_LLRS, gold_sequence, pdcch_c_init
 from kal_model.job import ATT, Candidate, PbchJob, PdcchJob, UciJob
@@ -23,6 +25,7 @@ FIGURES = Path(kal_sim.REPO) / "build" / "top" / "figures.txt"
 LATENCY_LIMIT = 1200
 NOISE_LIMIT = 600
 CAPACITY_LIMIT = 67_200
+RANDOM_ATTEMPTS = 300
 ATT_NAMES = {value: name for name, value in ATT.items()}
 CAND_ADDR_MASK = 0xFF_FFFF_FFF8  # address bits that a descriptor's list address keeps
 
@@ -273,7 +276,9 @@ async def pdcch_random(dut):
     board = Scoreboard(env)
     config = J.Config()
     posted = 0
-    for slot_number in range(3):
+    attempts = 0
+    slot_number = 0
+    while attempts < RANDOM_ATTEMPTS:
         slot = SlotBuilder(rng)
         cands = []
         rnti_values = []
@@ -306,7 +311,10 @@ async def pdcch_random(dut):
             await post_pdcch(env, board, PdcchJob(0x2000 + posted, RNTIS[:count], chosen, list_size,
                                                   10 + slot_number, SCRAMBLE), bank, config, f"random job {posted}")
             posted += 1
+            attempts += len(chosen)
         await run_and_check(env, board, posted)
+        slot_number += 1
+    cocotb.log.info(f"pdcch_random: {attempts} attempts in {posted} jobs over {slot_number} slots")
     env.finish()
 
 
@@ -494,6 +502,7 @@ async def corners(dut):
     pair = Candidate(32, 4, 40, 2)
     payload = random_payload(rng, 40)
     pair_e = CCE_LLRS * 16
+    pair_n = 1 << select_log2_n(pair_e, pair.a + 24, 9)
     _, first = encode_dci(payload, pair_rntis[3], pair_e)
     _, second = encode_dci(payload, pair_rntis[7], pair_e)
     n_id, n_rnti = SCRAMBLE[2]
@@ -523,6 +532,16 @@ async def corners(dut):
     pair_result = J.decode_job(pair_job.pack(), pair_job.pack_candidates(), bank, config)
     pair_record = pair_result.attempts[0]
     assert pair_record.status == ATT["HIT"] and pair_record.multi, "two-RNTI case does not leave two passing paths"
+
+    # MULTI is also set by one path alive for two RNTIs, so the model's trace must show two paths with one each
+    _, chan = J.front_end(bank.cce_block(pair.first_cce, pair.al), pair_e, pair.a + 24, pair_n, sequence, config)
+    pair_code = build_code(pair.a, pair_e, MODE_PDCCH, n=pair_n)
+    for list_size in (8, 4, 2):
+        attempt = km.Attempt(list_size, pair_rntis, gate=config.gate(pair_e), shadow_margin=config.shadow_margin)
+        end = km.decode(chan, pair_code, attempt, trace=True).frame(0)["trace"][-1]
+        masks = [int(end["alive"][path]) for path in range(list_size) if end["active"][path] and not end["failed"][path]]
+        assert len(masks) == 2 and all(bin(mask).count("1") == 1 for mask in masks) and masks[0] != masks[1], \
+            f"two-RNTI case at L={list_size}: unfailed paths alive for RNTI masks {masks}"
     await run_and_check(env, board, posted)
     env.finish()
 

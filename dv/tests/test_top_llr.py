@@ -938,6 +938,8 @@ async def traffic(dut, seed):
     beside = sum(any(env.result_span(job)[1] > packets[i].first for job in slot_jobs[i - 1]) for i in range(1, 4))
     cocotb.log.info(f"seed {seed}: {config}, AXI4 backpressure {backpressure}, {beside} of 3 packets started while a "
                     f"job of the slot before had not retired")
+    if not beside:
+        env.mismatches.append(f"seed {seed}: no packet streamed while a job of the slot before still ran")
     env.check_jobs()
     await env.check_banks("end")
     await env.expect_reg("DROPPED_BEATS", env.banks.dropped, "end")
