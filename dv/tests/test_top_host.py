@@ -153,7 +153,7 @@ class HostEnv(TopEnv):
             previous = self.enable_log[-1][1]
             merged = (previous & ~lanes(access.strb) | access.data & lanes(access.strb)) & IRQ_ALL
             self.enable_log.append((access.accepted + 2, merged))
-        if access.kind == "read" and access.address & 0xFFC == OFFSET["IRQ_STATUS"] and self.axil.watch:
+        if access.kind == "read" and access.address & 0xFFC == OFFSET["IRQ_STATUS"]:
             window = access.address_window
             want = int(bool(access.rdata & self.enable_at(window)))
             if self.irq_at(window) != want:
