@@ -232,7 +232,7 @@ class Encoder:
             assert self.idle, "UCI start while the previous packet is active"
             self.busy = True
             self.job = {"a": int(dut.o_uci_a.value), "e": int(dut.o_uci_e.value),
-                        "log2_n": int(dut.o_uci_log2_n.value), "words": []}
+                        "log2_n": int(dut.o_uci_log2_n.value), "words": [], "start_cycle": self.env.cycle}
             self.started.append(self.job)
             self.idx = 0
             self.remaining = 40 + self.env.rng.randrange(20)
@@ -253,6 +253,7 @@ class Encoder:
             self.busy = False
             self.done_pulse = True
             self.done_cycle = self.env.cycle
+            self.job["end_cycle"] = self.env.cycle
             self.drain = 10
 
 
@@ -562,11 +563,18 @@ def write_cands(env, addr, count, rng):
     return [int.from_bytes(e, "little") for e in entries]
 
 
+def engine_cycles(job):
+    """CYCLES of a job from the stand-in's timeline: its start cycle to the cycle in which it drives its done pulse."""
+    return job["end_cycle"] + 1 - job["start_cycle"]
+
+
 def check_decode_result(env, job, tag, mode, result, retired):
     """The result record of a decode job run by the stand-in: header from the specification, records and hits."""
     records, hits = job["records"], job["hits"]
     counts = [sum(1 for r in records if r[0] & 0xF == s) for s in range(ATT_STATUSES)]
     assert retired["status"] == job["status"]
+    assert retired["cycles"] == engine_cycles(job), f"tag {tag:#x}: CYCLES {retired['cycles']}, the stand-in ran " \
+        f"{engine_cycles(job)} cycles"
     expected = header_bytes(tag, job["status"], mode, len(records), len(hits), counts, retired["cycles"])
     expected += b"".join(records) + b"".join(hits)
     got = env.ram.read(result, len(expected))
@@ -628,6 +636,14 @@ async def jobq_every_mode(dut):
     assert (first["a"], first["e"], first["log2_n"]) == (300, 1000, uci_log2_n(300, 1000, 0))
     assert (second["a"], second["e"], second["log2_n"]) == (12, 21, 5)
     assert first["words"] == [int.from_bytes(payload[8 * w:8 * w + 8], "little") for w in range(5)]
+    # A UCI job starts on the engine with its payload read, so its CYCLES lies between the cycles from that read and
+    # from its descriptor read to the encoder's done pulse.
+    for index, (retired, job) in enumerate(zip(low, env.encoder.started)):
+        descriptor = [r[2] for r in env.reads if r[0] == RING_BASE[LOW] + 64 * index][0]
+        payload_read = [r[2] for r in env.reads if r[0] == 0x30000 and r[2] > descriptor][0]
+        shortest, longest = job["end_cycle"] + 1 - payload_read, job["end_cycle"] + 1 - descriptor
+        assert shortest <= retired["cycles"] <= longest, f"UCI job {index}: CYCLES {retired['cycles']}, the " \
+            f"payload read and the descriptor read were {shortest} and {longest} cycles before the encoder's done pulse"
     check_header_only(env, 0xB1, JOB_OK, MODE_UCI, 0x43000, e=1000, n=1 << uci_log2_n(300, 1000, 0),
                       cycles=low[0]["cycles"])
     check_header_only(env, 0xB2, JOB_OK, MODE_UCI, 0x44000, e=21, n=32, cycles=low[1]["cycles"])

@@ -376,6 +376,17 @@ def check_job(result, want_records, want_hits, job_status=JOB_OK):
     for h, (got, want) in enumerate(zip(result["hit_words"], expected_hits)):
         assert got == want, f"hit {h}: {got:#x} != {want:#x}"
 
+    # CYCLES of each decoded attempt against its decode at the core's ports, and the attempt-end pulse of each.
+    # run_job samples o_core_start before it drives that cycle's deadline and abort, which can withdraw the start, so
+    # each o_core_done is paired with the last start before it.
+    trace = result["trace"]
+    decodes = [done - max((start for start in trace["core_start"] if start < done), default=done)
+               for done in trace["core_done"]]
+    timed = [got["cycles"] for got in result["records"] if got["cycles"]]
+    assert timed == decodes, f"attempt CYCLES {timed}, decodes at the core's ports {decodes}"
+    pulses = [cycles for _, cycles, _ in trace["attempt_end"]]
+    assert pulses == timed, f"attempt-end pulses carry {pulses} cycles, the records {timed}"
+
 
 def random_payload(rng, a):
     return rng.integers(0, 2, a)
