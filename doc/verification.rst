@@ -973,6 +973,75 @@ specification gives no minimum reset length, and the header CYCLES of a
 MALFORMED job and of a PDCCH job with no candidates are not checked, because
 the specification does not say whether such jobs start.
 
+UCI rule tests
+~~~~~~~~~~~~~~
+
+``test_top_spec_uci.py`` checks the UCI side of the specification on
+``kal_top`` with the ring environment. Every record is compared with the
+model, and every packet with the model and the py3gpp chain. Each test first
+checks that its cases reach what they claim (N, rate-matching class,
+n_PC^wm, triangular E, tkeep step). Where the consumer must stall at a chosen
+beat, the sink's pause is replaced by a driver that holds tready by beat index
+and counts the stalled cycles of each beat, and the stall test fails if a
+planned stall was not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - uci_tail_beats
+     - E mod 32 on both sides of every tkeep step for CRC-6, CRC-11 and
+       A = 1,012, E from 8,160 to 8,192, and back-to-back packets. tkeep,
+       tlast and the zero fill against the written rule.
+     - 701
+   * - uci_code_sweep
+     - Every A from 12 to 19 below and above N = 32 to 1,024, random CRC-11
+       codes, junk past A on every other job, and random stalls on every port.
+     - 709
+   * - uci_code_shapes
+     - E at T(T+1)/2 and beside it up to 8,129, explicit N below, at and above
+       the selected one in each class, K = N, K = N - 1, and n_PC^wm at N = 64.
+     - 702
+   * - uci_payload_layout
+     - Bits past A set to 1 and a junk beat after the payload, all-zero and
+       all-one payloads, payloads and result headers across 4 KB, and exactly
+       ceil(A / 64) payload beats read.
+     - 703
+   * - uci_stall_positions
+     - tready low before the first beat and at every beat including the last,
+       tready toggling, and the last beat held 2,000 cycles with the next
+       descriptor not fetched and UCI_ACTIVE set.
+     - 704
+   * - uci_reset_streaming
+     - Reset with the first beat offered, in mid packet and at the held last
+       beat. No tlast, a correct prefix, a quiet port and STATUS 0 after the
+       reset, then one correct packet.
+     - 705
+   * - uci_malformed_then_good
+     - Twelve job-level failures and three segmented payloads behind a held
+       packet, not fetched until it leaves, then a good job. Counters,
+       IRQ_STATUS, ``o_irq`` and JOB_CYCLES_LAST.
+     - 706
+   * - uci_abort_last_beat
+     - CTRL.ABORT with a retired job's last beat held. The abort completes at
+       once, the job stays OK, tlast follows the release, and the job left in
+       the ring runs after ENABLE.
+     - 707
+   * - uci_abort_in_encoding
+     - CTRL.ABORT a quarter into the measured encode time at N = 1,024 with
+       E = 8,192, at A = 1,012 and at A = 300. ABORTED, header only, no beat,
+       and the next job runs.
+     - 708
+
+A plain pytest check beside them compares the model with the py3gpp chain on
+every OK case of the file. The nine tests simulate about 84,000 cycles and took
+54 s with two workers beside two layout runs. The header CYCLES of a refused
+UCI job and whether its payload is read are not checked, because the
+specification does not say whether a refused job starts.
+
 Requirement targets
 -------------------
 
