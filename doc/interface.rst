@@ -932,7 +932,7 @@ at most 2,336 bytes, and it is written as consecutive bursts from RESULT_ADDR.
    * - 20
      - 4
      - CYCLES
-     - Cycles from the job's start on the engine to its final status, saturating, and 0 for a job that never started
+     - Cycles from the job's start to its final status, saturating (see below)
    * - 24
      - 2
      - E
@@ -945,6 +945,13 @@ at most 2,336 bytes, and it is written as consecutive bursts from RESULT_ADDR.
      - 4
      - 
      - Reserved
+
+A decode job starts with its first attempt, after its bank is locked, and a
+UCI job starts with its payload read. A job that ends before it starts has
+CYCLES 0. These are a MALFORMED or UNSUPPORTED job, a PDCCH job with no
+candidates, a job aborted or stale before its start, and a PDCCH job whose
+candidate-list read fails. The candidate list or payload of a job that ends at
+its descriptor check is never read.
 
 ATTEMPTS is CAND_COUNT for a PDCCH job and 1 for a PBCH job, whatever the job
 status, except that it is 0 for a job with job status MALFORMED. A UCI job has

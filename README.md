@@ -156,4 +156,3 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - Descriptor offsets, record bit positions and a few stage numbers are bare literals in kal_jobq_desc, kal_jobq_wr, kal_srch_pkg, kal_llr_norm and kal_dec instead of named package fields.
 - kal_regs's `a_abort_pulse_once` checks only that `o_abort` comes while an abort is pending and not that it is a single pulse, and kal_fg and kal_jobq_desc carry no assertions.
 - kal_jobq's `ring_base_r`, a per-cycle copy of the ring configuration, is not reset, and some flops that drive output ports directly in kal_leaf, kal_list and kal_psum lack the `_r` suffix.
-- The specification does not say whether a MALFORMED job or a PDCCH job with no candidates starts, so the header CYCLES of such a record is not checked by any test.
