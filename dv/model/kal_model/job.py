@@ -353,6 +353,7 @@ class BankSet:
         self.state[bank] = FILLING
         self.slot[bank] = slot & 0xFFFF
         self.ticks_left[bank] = 0
+        self.cces[bank] = 0
         self.filled_last = bank
         return bank
 
