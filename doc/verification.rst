@@ -969,9 +969,8 @@ attempts'.
 The seventeen tests simulate about 99,000 cycles, and beside two layout runs
 they took 69 s of wall time with two workers. power_on_one_edge was also run
 by hand on twelve more initial-state seeds, and every one passed. The
-specification gives no minimum reset length, and the header CYCLES of a
-MALFORMED job and of a PDCCH job with no candidates are not checked, because
-the specification does not say whether such jobs start.
+specification gives no minimum reset length. The header CYCLES of jobs that
+end before they start are checked by the job start tests below.
 
 UCI rule tests
 ~~~~~~~~~~~~~~
@@ -1039,8 +1038,68 @@ planned stall was not reached.
 A plain pytest check beside them compares the model with the py3gpp chain on
 every OK case of the file. The nine tests simulate about 84,000 cycles and took
 54 s with two workers beside two layout runs. The header CYCLES of a refused
-UCI job and whether its payload is read are not checked, because the
-specification does not say whether a refused job starts.
+UCI job and the absence of its payload read are checked by the job start tests.
+
+Job start tests
+~~~~~~~~~~~~~~~
+
+``test_top_spec_start.py`` checks when a job starts, what a bank shows while a
+packet refills it, and when the configuration registers are sampled. Its
+environment is the one of the host rule tests with the cycle log of the
+concurrency tests. It also logs every cycle with ``m_axi_arvalid``, handshake
+or not, and every read beat by address. Before each job that must end
+unstarted, a short UCI job runs, so JOB_CYCLES_LAST is above 0 when that job
+retires, and its payload read must show in the log. Every record is compared
+with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - refused_high
+     - Every job-level failure of the high ring (MODE 0 and 15, UCI, LIST 0,
+       RNTI_COUNT 0 and 9, CAND_COUNT 49, PBCH FIRST_CCE, L_MAX, N_ID_CELL
+       and LIST) and a PDCCH job without candidates. CYCLES 0,
+       JOB_CYCLES_LAST 0, and no read address offered over the list region
+       the descriptor names.
+     - 801
+   * - refused_low
+     - Every job-level failure of the low ring, PDCCH and PBCH modes, A, E and
+       N out of range, and four UNSUPPORTED payloads, one with an E that also
+       fails. CYCLES 0, JOB_CYCLES_LAST 0, and the payload region never read.
+     - 802
+   * - ended_before_start
+     - ABORTED with the descriptor read held (PDCCH, PBCH, UCI) or the list
+       read held, and while waiting for a bank, MALFORMED under the same
+       abort, STALE_SLOT at a later slot and at WAIT_TICKS, and AXI_ERROR from
+       a list read on its first beat, its last beat, its second burst and
+       without a bank. CYCLES 0 and JOB_CYCLES_LAST 0, and no list or payload
+       read after an abort in the descriptor read.
+     - 803
+   * - cces_while_filling
+     - Seven packets of 128, 1, 0, 100, 127, 2 and 128 CCEs, each refilling a
+       bank that held another count, the last with a dropped beat.
+       BANKn_STATUS is read every second cycle from six before to seven after
+       the first beat and the held tlast beat, and in mid packet. A read up to
+       the first beat's cycle returns the old word, a read up to the tlast
+       cycle returns FILLING with CCES 0, and a read after it returns READY
+       with the new count.
+     - 804
+   * - config_during_fetch
+     - METRIC_THR written with the descriptor read held, and with the list read
+       held at its first and at its last beat, turns three HITs into GATED and
+       back. All four registers written at the last list beat change the
+       record too. Each write applies to the job being read.
+     - 805
+
+The five tests simulate about 21,500 cycles, and beside two layout runs they
+took 20 s of wall time with two workers. A job whose bank expires before its
+first attempt is not tested, because the specification does not say whether
+such a job has started, and neither is a register write in the cycle in which
+the first attempt starts.
 
 Requirement targets
 -------------------
