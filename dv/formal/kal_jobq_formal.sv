@@ -46,8 +46,6 @@ module kal_jobq_formal
   localparam int unsigned UCI_A_SMALL = 128;  // payload bits of a UCI job
   localparam logic [AXI_ADDR_W-1:0] HIGH_BASE = 40'h80_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] LOW_BASE = 40'hC0_0000_0000;
-  localparam logic [AXI_ADDR_W-1:0] RESULT_BASE = 40'h00_4000_0000;
-  localparam int unsigned RESULT_LSB = 7;  // one 128-byte result region per tag
 
   // Delay bounds of the environment in cycles
   localparam int unsigned AXI_STALL = 2;
@@ -300,9 +298,10 @@ module kal_jobq_formal
   end
 
   // ABSTRACT AXI4 MEMORY
-  // Every handshake waits at most AXI_STALL cycles, with any response. Descriptors carry the tag {ring, sequence
-  // number}, a result address derived from it, a candidate list or payload below 128 GB, at most CAND_SMALL candidates
-  // and at most UCI_A_SMALL payload bits. Other data is free.
+  // Every handshake waits at most AXI_STALL cycles, with any response. Descriptors carry a candidate list or payload
+  // below 128 GB, at most CAND_SMALL candidates and at most UCI_A_SMALL payload bits. Other data is free, so a result
+  // can start anywhere and cross a 4 KB page. The tag and result address of each descriptor are kept by ring and by
+  // the low bits of the sequence number, which tell apart the at most two jobs a ring holds.
   logic [        4:0] read_owed_r;  // beats of accepted bursts not yet returned
   logic [        1:0] aw_owed_r;  // write bursts accepted and not yet answered
   logic [        1:0] w_owed_r;  // last write beats sent and not yet answered
@@ -318,12 +317,18 @@ module kal_jobq_formal
   logic               b_owed;
   logic [  RINGS-1:0] desc_read;
 
+  localparam int unsigned JOB_SLOTS = 4;
+  localparam int unsigned JOB_IDX_W = 2;
+
+  logic [RINGS-1:0][JOB_SLOTS-1:0][31:0] tag_r;
+  logic [RINGS-1:0][JOB_SLOTS-1:0][BEAT_ADDR_W-1:0] result_r;
+
   function automatic logic [AXI_ADDR_W-1:0] result_addr(input logic ring, input logic [SEQ_W-1:0] seq);
-    return RESULT_BASE + (AXI_ADDR_W'({ring, seq}) << RESULT_LSB);
+    return {result_r[ring][seq[JOB_IDX_W-1:0]], BEAT_LSB'(0)};
   endfunction
 
   function automatic logic [31:0] job_tag(input logic ring, input logic [SEQ_W-1:0] seq);
-    return 32'({ring, seq});
+    return tag_r[ring][seq[JOB_IDX_W-1:0]];
   endfunction
 
   always_comb begin
@@ -360,6 +365,10 @@ module kal_jobq_formal
       end else if (r_fire) begin
         desc_beat_r <= desc_beat_r + 1'b1;
       end
+      if (r_fire && desc_read_r && desc_beat_r == 4'd0) tag_r[desc_ring_r][desc_seq_r[JOB_IDX_W-1:0]] <= i_rdata[31:0];
+      if (r_fire && desc_read_r && desc_beat_r == 4'd1) begin
+        result_r[desc_ring_r][desc_seq_r[JOB_IDX_W-1:0]] <= i_rdata[AXI_ADDR_W-1:BEAT_LSB];
+      end
       ar_wait_r <= (arvalid && !i_arready) ? ar_wait_r + 1'b1 : '0;
       r_wait_r  <= (read_owed_r != '0 && !i_rvalid) ? r_wait_r + 1'b1 : '0;
       aw_wait_r <= (awvalid && !i_awready) ? aw_wait_r + 1'b1 : '0;
@@ -376,11 +385,7 @@ module kal_jobq_formal
     assume (!awvalid || i_awready || aw_wait_r < TIMER_W'(AXI_STALL));
     assume (!wvalid || i_wready || w_wait_r < TIMER_W'(AXI_STALL));
     assume (!b_owed || i_bvalid || b_wait_r < TIMER_W'(AXI_STALL));
-    if (desc_read_r && desc_beat_r == 4'd0) begin
-      assume (i_rdata[31:0] == job_tag(desc_ring_r, desc_seq_r));
-      assume (i_rdata[63:56] <= 8'(CAND_SMALL));
-    end
-    if (desc_read_r && desc_beat_r == 4'd1) assume (i_rdata[AXI_ADDR_W-1:0] == result_addr(desc_ring_r, desc_seq_r));
+    if (desc_read_r && desc_beat_r == 4'd0) assume (i_rdata[63:56] <= 8'(CAND_SMALL));
     if (desc_read_r && desc_beat_r == 4'd2) assume (i_rdata[AXI_ADDR_W-1-:3] == '0);
     if (desc_read_r && desc_beat_r == 4'd3 && desc_ring_r == 1'(RING_LOW)) assume (i_rdata[15:0] <= 16'(UCI_A_SMALL));
   end
@@ -460,6 +465,10 @@ module kal_jobq_formal
   logic [               4:0] rec_aw_beats_r;
   logic [    AXI_ADDR_W-1:0] rec_addr_r;
   logic [    AXI_DATA_W-1:0] rec_header_r;
+  logic [               4:0] rec_aw_first_r;  // beats of the first write burst on each channel
+  logic [               4:0] rec_w_first_r;
+  logic [               1:0] rec_aw_bursts_r;
+  logic [               1:0] rec_w_bursts_r;
   logic [    AXI_DATA_W-1:0] header;
   logic [RESULT_BEATS_W-1:0] rec_beats;
   logic [              31:0] head_tag;
@@ -471,15 +480,23 @@ module kal_jobq_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_retire || fetch_error) begin
-      rec_w_beats_r  <= '0;
-      rec_aw_beats_r <= '0;
-      rec_addr_r     <= '0;
-      rec_header_r   <= '0;
+      rec_w_beats_r   <= '0;
+      rec_aw_beats_r  <= '0;
+      rec_addr_r      <= '0;
+      rec_header_r    <= '0;
+      rec_aw_first_r  <= '0;
+      rec_w_first_r   <= '0;
+      rec_aw_bursts_r <= '0;
+      rec_w_bursts_r  <= '0;
     end else begin
       if (w_fire) rec_w_beats_r <= rec_w_beats_r + 1'b1;
       if (w_fire && rec_w_beats_r == '0) rec_header_r <= wdata;
       if (aw_fire) rec_aw_beats_r <= rec_aw_beats_r + 5'(awlen) + 5'd1;
       if (aw_fire && rec_aw_beats_r == '0) rec_addr_r <= awaddr;
+      if (aw_fire && rec_aw_bursts_r == '0) rec_aw_first_r <= 5'(awlen) + 5'd1;
+      if (w_fire && wlast && rec_w_bursts_r == '0) rec_w_first_r <= rec_w_beats_r + 5'd1;
+      if (aw_fire && rec_aw_bursts_r != '1) rec_aw_bursts_r <= rec_aw_bursts_r + 1'b1;
+      if (w_fire && wlast && rec_w_bursts_r != '1) rec_w_bursts_r <= rec_w_bursts_r + 1'b1;
     end
   end
 
@@ -536,15 +553,20 @@ module kal_jobq_formal
 
       // A retired job is its ring's head, and its record is written once and whole
       assert (
-          !job_retire || (header[SEQ_W:0] == head_tag[SEQ_W:0] && header[34:32] == job_status &&
+          !job_retire || (header[31:0] == head_tag && header[34:32] == job_status &&
                               9'(rec_w_beats_r) == rec_beats && 9'(rec_aw_beats_r) == rec_beats &&
                               rec_addr_r == result_addr(
           job_ring, stepped_r[job_ring]
-      ) && !b_owed));
+      ) && rec_w_bursts_r == rec_aw_bursts_r && rec_w_first_r == rec_aw_first_r && !b_owed));
       assert (
           !fetch_error || (rec_w_beats_r == '0 && rec_aw_beats_r == '0 && !w_fire &&
                                fetch_error_index == consumer_r[fetch_error_ring]));
       assert (!aw_fire || awaddr == rec_addr_r + AXI_ADDR_W'(rec_aw_beats_r << BEAT_LSB) || rec_aw_beats_r == '0);
+
+      // Write bursts of at most 16 beats, none across a 4 KB page
+      assert (
+          !awvalid || (awlen < AXI_LEN_W'(BURST_MAX) && 13'(awaddr[PAGE_LSB-1:0]) +
+                       ((13'(awlen) + 13'd1) << BEAT_LSB) <= 13'(1 << PAGE_LSB)));
 
       // A waiting job ended by an abort retires ABORTED before the abort completes
       assert (!abort_wait_r || !waiting);
@@ -598,6 +620,8 @@ module kal_jobq_formal
   logic          [               2:0]                 wr_fifo_count;
   logic                                               wr_stage_valid;
   logic          [   BEAT_ADDR_W-1:0]                 wr_base;
+  logic          [RESULT_BEATS_W-1:0]                 wr_first;  // beats of the first burst, short at a 4 KB page
+  logic          [               1:0]                 wr_bursts;
   logic          [         SEQ_W-1:0]                 slot_seq;
   logic                                               desc_in_flight;
   logic          [   BEAT_ADDR_W-1:0]                 rd_start_addr;
@@ -627,6 +651,8 @@ module kal_jobq_formal
   assign wr_total = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts) +
       RESULT_BEATS_W'(HIT_BEATS) * RESULT_BEATS_W'(wr_entry.hits);
   assign wr_base = result_addr(wr_entry.ring, stepped_r[wr_entry.ring]) [AXI_ADDR_W-1:BEAT_LSB];
+  assign wr_first = RESULT_BEATS_W'(burst_beats(wr_base[PAGE_LSB-BEAT_LSB-1:0], wr_total));
+  assign wr_bursts = (wr_first == wr_total) ? 2'd1 : 2'd2;
   assign rd_start_addr = rd_ar_addr - BEAT_ADDR_W'(rd_r_left + rd_index - rd_ar_left);
   assign desc_in_flight = engine == E_DESC && rd_ar_left != '0;
   assign slot_seq = fetched_r[engine_ring] - 1'b1;
@@ -640,14 +666,19 @@ module kal_jobq_formal
     logic ok;
     ok = 1'b1;
     if (beat == 0) ok = ok && word[31:0] == job_tag(ring, seq) && word[63:56] <= 8'(CAND_SMALL);
-    if (beat == 1) ok = ok && word[AXI_ADDR_W-1:0] == result_addr(ring, seq);
+    if (beat == 1) ok = ok && {word[AXI_ADDR_W-1:BEAT_LSB], BEAT_LSB'(0)} == result_addr(ring, seq);
     if (beat == 2) ok = ok && word[AXI_ADDR_W-1-:3] == '0;
     if (beat == 3 && ring == 1'(RING_LOW)) ok = ok && word[15:0] <= 16'(UCI_A_SMALL);
     return ok;
   endfunction
 
+  // Bursts of the writer's record that the first beats fill
+  function automatic logic [1:0] wr_bursts_done(input logic [RESULT_BEATS_W-1:0] beats);
+    return (beats >= wr_total) ? wr_bursts : (beats >= wr_first) ? 2'd1 : 2'd0;
+  endfunction
+
   function automatic logic header_ok(input logic [AXI_DATA_W-1:0] word, input result_entry_t entry);
-    return word[SEQ_W:0] == entry.tag[SEQ_W:0] && word[34:32] == entry.status && word[55:48] == 8'(entry.attempts) &&
+    return word[31:0] == entry.tag && word[34:32] == entry.status && word[55:48] == 8'(entry.attempts) &&
         word[63:56] == 8'(entry.hits);
   endfunction
 
@@ -754,6 +785,7 @@ module kal_jobq_formal
       if (!wr_busy || wr_entry.kind != ENTRY_RESULT) begin
         assert (wr_aw_left == '0 && wr_issue_left == '0 && wr_b_left == '0 && wr_fifo_count == '0 && !wr_stage_valid);
         assert (aw_owed_r == '0 && w_owed_r == '0 && rec_w_beats_r == '0 && rec_aw_beats_r == '0);
+        assert (rec_aw_bursts_r == '0 && rec_w_bursts_r == '0);
       end else begin
         assert (wr_entry.tag == job_tag(
             wr_entry.ring, stepped_r[wr_entry.ring]
@@ -763,33 +795,43 @@ module kal_jobq_formal
         assert (
             u_dut.u_wr.record_end_r == RESULT_BEATS_W'(HEADER_BEATS) +
                 RESULT_BEATS_W'(RECORD_BEATS) * RESULT_BEATS_W'(wr_entry.attempts));
-        assert ((wr_aw_left == '0 || wr_aw_left == wr_total) && 9'(rec_aw_beats_r) == wr_total - wr_aw_left);
-        assert ((wr_b_left == '0 || wr_b_left == wr_total) && wr_issue_left <= wr_b_left);
+        assert (
+            (wr_aw_left == '0 || wr_aw_left == wr_total || wr_aw_left == wr_total - wr_first) &&
+                9'(rec_aw_beats_r) == wr_total - wr_aw_left);
+        assert (
+            (wr_b_left == '0 || wr_b_left == wr_total || wr_b_left == wr_total - wr_first) &&
+                wr_issue_left <= wr_b_left && wr_aw_left <= wr_b_left && 9'(rec_w_beats_r) >= wr_total - wr_b_left);
         assert (wr_issue_left + wr_issue_beat == wr_total && wr_issue_left <= wr_total);
         assert (9'(rec_w_beats_r) + 9'(wr_fifo_count) + 9'(wr_stage_valid) == wr_issue_beat);
         assert (4'(wr_fifo_count) + 4'(wr_stage_valid) <= 4'd3);
-        assert (u_dut.u_wr.burst_left_r == (wr_issue_beat == '0 ? '0 : BURST_W'(wr_issue_left)));
+        assert (
+            u_dut.u_wr.burst_left_r == ((wr_issue_beat == '0) ? '0 : (wr_issue_beat <= wr_first) ?
+                                            BURST_W'(wr_first - wr_issue_beat) : BURST_W'(wr_issue_left)));
         assert (u_dut.u_wr.w_addr_r == wr_base + BEAT_ADDR_W'(wr_issue_beat));
         assert (u_dut.u_wr.aw_addr_r == wr_base + BEAT_ADDR_W'(wr_total - wr_aw_left));
         assert (u_dut.u_wr.b_addr_r == wr_base + BEAT_ADDR_W'(wr_total - wr_b_left));
-        assert (aw_owed_r == 2'(wr_aw_left == '0 && wr_b_left != '0));
-        assert (w_owed_r == 2'(9'(rec_w_beats_r) == wr_total && wr_b_left != '0));
+        assert (aw_owed_r == wr_bursts_done(wr_total - wr_aw_left) - wr_bursts_done(wr_total - wr_b_left));
+        assert (w_owed_r == wr_bursts_done(9'(rec_w_beats_r)) - wr_bursts_done(wr_total - wr_b_left));
         assert (wr_b_left != '0 || (9'(rec_w_beats_r) == wr_total && wr_aw_left == '0));
         assert (
-            !wr_stage_valid || (u_dut.u_wr.stage_last_r == (wr_issue_beat == wr_total) &&
+            !wr_stage_valid || (u_dut.u_wr.stage_last_r == (wr_issue_beat == wr_total || wr_issue_beat == wr_first) &&
                                     (wr_issue_beat != 9'd1 || (u_dut.u_wr.stage_region_r == 2'd0 &&
                                                                u_dut.u_wr.stage_part_r == 2'd0))));
         for (int slot = 0; slot < 4; slot++) begin
           assert (
               !(3'(slot) < wr_fifo_count) ||
                   (u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r + 2'(slot))][AXI_DATA_W] ==
-                   (9'(rec_w_beats_r) + 9'(slot) + 9'd1 == wr_total) &&
+                   (9'(rec_w_beats_r) + 9'(slot) + 9'd1 == wr_total || 9'(rec_w_beats_r) + 9'(slot) + 9'd1 == wr_first) &&
                    (9'(rec_w_beats_r) + 9'(slot) != '0 ||
                     header_ok(u_dut.u_wr.fifo_words[2'(u_dut.u_wr.fifo_rd_ptr_r+2'(slot))][AXI_DATA_W-1:0], wr_entry))))
               ;
         end
         assert (rec_w_beats_r == '0 || header_ok(rec_header_r, wr_entry));
         assert (rec_aw_beats_r == '0 || rec_addr_r == {wr_base, BEAT_LSB'(0)});
+        assert (rec_aw_bursts_r == wr_bursts_done(wr_total - wr_aw_left));
+        assert (rec_w_bursts_r == wr_bursts_done(9'(rec_w_beats_r)));
+        assert ((rec_aw_bursts_r == '0 || 9'(rec_aw_first_r) == wr_first) &&
+                (rec_w_bursts_r == '0 || 9'(rec_w_first_r) == wr_first));
       end
 
       // Abort of a waiting job
@@ -807,10 +849,10 @@ module kal_jobq_formal
 
   // PROGRESS BOUNDS
   // Each *_left value is an upper bound on the cycles still needed, which falls by at least one every cycle. A read of
-  // n beats ends within read_bound(n) cycles of its start, a result of n beats retires within record_bound(n) + 1
-  // cycles of its hand-over to the writer, a waiting job ended by an abort retires within ABORT_BOUND cycles, a job
-  // at the head of its ring retires within HIGH_HEAD_BOUND or LOW_HEAD_BOUND cycles, and a final low-ring job retires
-  // within LOW_FINAL_BOUND cycles.
+  // n beats ends within read_bound(n) cycles of its start, a result of n beats in b bursts retires within
+  // record_bound(n, b) + 1 cycles of its hand-over to the writer, a waiting job ended by an abort retires within
+  // ABORT_BOUND cycles, a job at the head of its ring retires within HIGH_HEAD_BOUND or LOW_HEAD_BOUND cycles, and a
+  // final low-ring job retires within LOW_FINAL_BOUND cycles. The head bounds take every result to cross a page.
   localparam int unsigned HANDSHAKE = AXI_STALL + 1;  // cycles of one handshake at most
   localparam int unsigned BOUND_W = TIMER_W + 2;
 
@@ -818,8 +860,8 @@ module kal_jobq_formal
     return ((beats > 1) ? 2 : 1) * HANDSHAKE + beats * HANDSHAKE;
   endfunction
 
-  function automatic int unsigned record_bound(input int unsigned beats);
-    return beats * HANDSHAKE + HANDSHAKE + 3;
+  function automatic int unsigned record_bound(input int unsigned beats, input int unsigned bursts);
+    return beats * HANDSHAKE + bursts * HANDSHAKE + 3;
   endfunction
 
   logic [       TIMER_W-1:0] read_time_r;
@@ -827,6 +869,7 @@ module kal_jobq_formal
   logic [       BOUND_W-1:0] read_left;  // cycles the read engine may still take
   logic [       BOUND_W-1:0] w_left;  // cycles until the last write beat
   logic [       BOUND_W-1:0] aw_left;
+  logic [       BOUND_W-1:0] b_left;  // cycles of the write responses still owed
   logic [       BOUND_W-1:0] record_left;  // cycles until the writer finishes its job
   logic [       BOUND_W-1:0] abort_left;
   logic [               2:0] read_bursts;
@@ -844,13 +887,16 @@ module kal_jobq_formal
   assign w_beats_left = wr_total - 9'(rec_w_beats_r);
   assign w_left = (w_beats_left == '0) ? '0 : BOUND_W'(w_beats_left) * BOUND_W'(HANDSHAKE) - BOUND_W'(w_wait_r) +
       ((wr_issue_beat == '0) ? BOUND_W'(2) : (wr_fifo_count == '0) ? BOUND_W'(1) : BOUND_W'(0));
-  assign aw_left = (wr_aw_left == '0) ? '0 : BOUND_W'(HANDSHAKE) - BOUND_W'(aw_wait_r);
+  assign aw_left = (wr_aw_left == '0) ? '0 : BOUND_W'(2'(wr_aw_left == wr_total) + wr_bursts - 2'd1) *
+      BOUND_W'(HANDSHAKE) - BOUND_W'(aw_wait_r);
+  assign b_left = BOUND_W'(wr_bursts - wr_bursts_done(
+      wr_total - wr_b_left
+  )) * BOUND_W'(HANDSHAKE) - (b_owed ? BOUND_W'(b_wait_r) : '0);
 
   always_comb begin
     if (!wr_busy) record_left = '0;
     else if (wr_b_left == '0 || wr_entry.kind != ENTRY_RESULT) record_left = BOUND_W'(1);
-    else if (b_owed) record_left = BOUND_W'(1 + HANDSHAKE) - BOUND_W'(b_wait_r);
-    else record_left = BOUND_W'(1 + HANDSHAKE) + ((w_left > aw_left) ? w_left : aw_left);
+    else record_left = BOUND_W'(1) + b_left + ((w_left > aw_left) ? w_left : aw_left);
   end
 
   assign slot_total = RESULT_BEATS_W'(HEADER_BEATS) + RESULT_BEATS_W'(RECORD_BEATS) *
@@ -881,15 +927,15 @@ module kal_jobq_formal
   localparam int unsigned DECIDE_LEFT = 1 + WAIT_PHASE_MAX;
   localparam int unsigned MATCH_LEFT = 1 + DECIDE_LEFT;
   localparam int unsigned CHECK_LEFT = 1 + PAY_READ_MAX + MATCH_LEFT;
-  localparam int unsigned LOW_RECORD = 1 + record_bound(HEADER_BEATS);
-  localparam int unsigned HIGH_RECORD = 1 + record_bound(HEADER_BEATS + (RECORD_BEATS + HIT_BEATS) * CAND_SMALL);
+  localparam int unsigned LOW_RECORD = 1 + record_bound(HEADER_BEATS, 2);
+  localparam int unsigned HIGH_RECORD = 1 + record_bound(HEADER_BEATS + (RECORD_BEATS + HIT_BEATS) * CAND_SMALL, 2);
   localparam int unsigned HIGH_HEAD_BOUND = DESC_READ_MAX + CHECK_LEFT + LOW_ENGINE_MAX + 3 * LOW_RECORD + HIGH_RECORD;
   localparam int unsigned LOW_HEAD_BOUND = LOW_ENGINE_MAX + 2 * HIGH_RECORD + LOW_RECORD;
   localparam int unsigned LOW_FINAL_BOUND = HIGH_RECORD + 2 * LOW_RECORD;
 
   assign low_turn = (wrote_high && low_slot != S_EMPTY) ? BOUND_W'(LOW_RECORD) : '0;
   assign abort_left = (high_slot == S_FINAL) ? record_left + low_turn + BOUND_W'(1) + BOUND_W'(record_bound(
-      32'(slot_total)
+      32'(slot_total), 2
   )) : record_left;
 
   logic               low_in_wait_r;  // a low-ring job was fetched during the current bank wait
@@ -958,7 +1004,7 @@ module kal_jobq_formal
 
     if (high_slot == S_EMPTY) high_slot_left = '0;
     else if (high_slot == S_FINAL && high_entry.kind != ENTRY_RESULT) high_slot_left = BOUND_W'(2);
-    else if (high_slot == S_FINAL) high_slot_left = BOUND_W'(1 + record_bound(32'(slot_total)));
+    else if (high_slot == S_FINAL) high_slot_left = BOUND_W'(1 + record_bound(32'(slot_total), 2));
     else high_slot_left = high_engine_left + BOUND_W'(HIGH_RECORD);
 
     if (wr_busy && wr_entry.ring == 1'(RING_HIGH)) begin
@@ -1018,7 +1064,9 @@ module kal_jobq_formal
       progress_read :
       assert (rd_r_left == '0 || BOUND_W'(read_time_r) + read_left <= BOUND_W'(read_bound(32'(rd_r_left + rd_index))));
       progress_record :
-      assert (!wr_busy || BOUND_W'(record_time_r) + record_left <= BOUND_W'(1 + record_bound(32'(wr_total))));
+      assert (!wr_busy || BOUND_W'(record_time_r) + record_left <= BOUND_W'(1 + record_bound(
+          32'(wr_total), 32'(wr_bursts)
+      )));
       progress_abort : assert (!abort_wait_r || BOUND_W'(abort_time_r) + abort_left <= BOUND_W'(ABORT_BOUND));
       progress_head_high :
       assert (held[RING_HIGH] == '0 || BOUND_W'(head_time_r[RING_HIGH]) + high_head_left <= BOUND_W'(HIGH_HEAD_BOUND));
@@ -1034,8 +1082,12 @@ module kal_jobq_formal
 `endif
 
   // REACHABILITY
-  logic abort_retired_r;
-  logic decode_retire;
+  logic       abort_retired_r;
+  logic       decode_retire;
+  logic       low_final_r;
+  logic [1:0] low_behind_r;  // high-ring records ahead of the final low slot job
+  logic [1:0] low_behind;
+  logic       low_next_r;  // the writer's low job came after one such record, passing a final high job
 
   assign decode_retire = job_retire && job_ring == 1'(RING_HIGH) && u_dut.u_wr.entry_r.from_srch;
 
@@ -1049,14 +1101,34 @@ module kal_jobq_formal
     end
   end
 
+  // Writer turns ahead of a final low-ring job, with a high-ring record already in the writer counted as one
+  assign low_behind = (low_final_r ? low_behind_r : 2'(wr_busy && wr_entry.ring == 1'(RING_HIGH))) +
+      2'(u_dut.high_accept);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_final_r  <= 1'b0;
+      low_behind_r <= '0;
+      low_next_r   <= 1'b0;
+    end else begin
+      low_final_r  <= low_slot == S_FINAL;
+      low_behind_r <= (low_slot == S_FINAL && low_behind != '1) ? low_behind : low_behind_r;
+      if (u_dut.low_accept) low_next_r <= low_behind == 2'd1 && high_slot == S_FINAL;
+      else if (job_retire || fetch_error) low_next_r <= 1'b0;
+    end
+  end
+
 `ifdef KAL_JOBQ_REACH
-  // Memory and engines answer at once, so that the search for the traces stays short
+  // Memory and engines answer at once, so that the search for the traces stays short. The fairness trace keeps the
+  // W and B stalls, because without them a high-ring record ends before the next high-ring job can be final.
   always_comb begin
     assume (!arvalid || i_arready);
     assume (read_owed_r == '0 || i_rvalid);
     assume (!awvalid || i_awready);
+`ifndef KAL_JOBQ_FAIR
     assume (!wvalid || i_wready);
     assume (!b_owed || i_bvalid);
+`endif
     assume (!srch_busy_r || i_srch_done);
     assume (!enc_busy_r || i_uci_done || uci_abort);
     assume (!drain_r || i_drain_end);
@@ -1066,9 +1138,13 @@ module kal_jobq_formal
 
   always_comb begin
     if (rst_n) begin
+`ifdef KAL_JOBQ_FAIR
+      cover (job_retire && job_ring == 1'(RING_LOW) && low_next_r);
+`else
       cover (decode_retire);
       cover (job_retire && job_ring == 1'(RING_LOW) && job_status == JOB_OK);
       cover (abort_retired_r);
+`endif
     end
   end
 
