@@ -630,13 +630,13 @@ For kal_jobq, with rings of four entries and the engine and AXI4 peer
 abstracted with bounded delays, it proves by k-induction that every consumer
 step carries exactly one result or one logged fetch error, that results and
 descriptors are neither lost nor doubled, and that a waiting job ended by an
-abort gets its result. A job at the head retires within 267 cycles (high
-ring) or 177 cycles (low ring, whatever the high ring does), and a final
-low-ring job retires within 93 cycles. The proof leaves out results that
-cross a 4 KB page, compares only the low four bits of the written tag, and
-reaches one whole job of each kind per trace. The fairness case (a final
-low-ring job behind one high-ring record) is reached only by the unit test
-and the progress proof, not by a cover trace.
+abort gets its result. Tags and result addresses are free, so the written
+tag is compared in full and results may cross a 4 KB page. A job at the head
+retires within 279 cycles (high ring) or 186 cycles (low ring, whatever the
+high ring does), and a final low-ring job retires within 102 cycles. The
+proof takes results of at most 16 beats, and each cover trace runs one whole
+job of a kind. One trace shows a final low-ring job that waits behind one
+high-ring result and then takes the writer ahead of a final high-ring job.
 
 For kal_core at N=32 and L=4, with kal_list's outcome cut to free values, it
 proves by k-induction that every attempt ends within 82 cycles and never by

@@ -1283,9 +1283,12 @@ Job queue proof
 
 We prove kal_jobq over whole jobs. The harness keeps kal_jobq as RTL and
 models everything around it. Both rings have SIZE = 2. The AXI4 subordinate
-answers every handshake within 2 stall cycles, with any response. Descriptor
-i of a ring carries the tag {ring, i mod 8} and a result address derived
-from it, at most 2 candidates and UCI payloads of at most 128 bits. kal_srch
+answers every handshake within 2 stall cycles, with any response. The tag and
+the result address of each descriptor are free, and the harness keeps both
+for every job a ring holds, so a result can start at any 8-byte address and
+cross a 4 KB page. A descriptor has at most 2 candidates, so its result has at
+most 16 beats and is written in one or two bursts. Candidate lists and
+payloads lie below 128 GB, and UCI payloads have at most 128 bits. kal_srch
 ends a job within 6 cycles with ATTEMPTS = CAND_COUNT, kal_enc buffers a
 packet within 4 cycles and the packet leaves the port within 4 more, and a
 waiting job sees a grant it can take, a later slot or the wait limit within 4
@@ -1301,9 +1304,11 @@ cycles. Grants that come with their bank's expiry are refused and do not count.
      - Every CONSUMER step comes with exactly one retired result or one
        logged fetch error of that ring.
    * - No result written twice
-     - A retired job is the head of its ring, its result starts at its own
-       address, and its bursts carry exactly 4 + 2 ATTEMPTS + 4 HITS beats,
-       all answered. A fetch error writes nothing.
+     - A retired job is the head of its ring, its header carries its whole
+       32-bit tag, its result starts at its own address, and its bursts carry
+       exactly 4 + 2 ATTEMPTS + 4 HITS beats, all answered. Each W burst ends
+       with its AW burst, and no write burst has more than 16 beats or crosses
+       a 4 KB page. A fetch error writes nothing.
    * - No descriptor lost or fetched twice
      - Descriptors are read in ring order below PRODUCER, each once, and
        every fetched job retires within the bounds below.
@@ -1311,20 +1316,29 @@ cycles. Grants that come with their bank's expiry are refused and do not count.
      - The job stops waiting at once, retires ABORTED within 128 cycles, and
        the abort completes only after it.
    * - Progress
-     - A high-ring job retires within 267 cycles of reaching the head. A
-       low-ring job retires within 177 cycles of reaching the head, whatever
-       the high ring does, and within 93 cycles of its final status.
+     - A high-ring job retires within 279 cycles of reaching the head. A
+       low-ring job retires within 186 cycles of reaching the head, whatever
+       the high ring does, and within 102 cycles of its final status.
 
-The safety task proves the first four properties with about 60 invariants
+The safety task proves the first four properties with about 70 invariants
 that tie the engine, the slots, the read engine and the result writer to the
 harness counters. The progress task assumes them and proves the bounds,
 which also cover a read of n beats (3n + 6 cycles) and a result of n beats
-(3n + 7 cycles from its hand-over). The reach task shows a whole decode job,
-a whole UCI job and a waiting job ended by an abort, at depths 29, 24 and
-29, each in its own trace. The bounds follow from the delay bounds and are
-not the block's latency in the system. Results never cross a 4 KB page in the
-proof, so multi-burst results and page splits are left to simulation, and only
-the low four bits of the written tag are compared.
+in b bursts (3n + 3b + 4 cycles from its hand-over). The bounds of the head
+jobs take every result to be split at a page. They follow from the delay
+bounds and are not the block's latency in the system.
+
+The reach task shows a whole decode job, a whole UCI job and a waiting job
+ended by an abort, at depths 29, 24 and 29, each in its own trace. The fair
+task shows the writer's turn rule at depth 47. A low-ring job becomes final
+while a high-ring result is being written, the next high-ring job becomes
+final behind it, and the low-ring job takes the writer ahead of that job and
+retires. Both tasks have memory, kal_srch and kal_enc answer at once, but the
+fair task keeps the W and B stalls, because without them the high-ring result
+ends before the next high-ring job is final. No trace shows a high-ring job
+that takes the writer while a final low-ring job waits, and no trace runs more
+than one whole job of a kind. Results of more than 16 beats, which take more
+bursts, are left to simulation.
 
 ``kal_core.sby`` runs kal_core at N = 32 and L = 4 with free starts, aborts,
 resets, channel LLRs and tables. Starts follow the core interface, and the

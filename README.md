@@ -126,7 +126,7 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode carries CRC-24, so only the decoder-core testbench runs that case.
 - The prepare of the next attempt does not hide behind a shorter decode, so an AL16 prepare after an AL1 attempt at N=64, which decodes in 105 cycles, leaves the core idle for 169 cycles (`make test`, test_srch.py).
 - The 62-cycle longest attempt at N=32 is proved only to depth 160, and the unbounded 82-cycle proof holds only at N=32 and L=4 with kal_list's outcome cut, because the uncut core reached depth 64 before a time-out.
-- The kal_jobq proof leaves out results that cross a 4 KB page, compares only the low four bits of the written tag, reaches one whole job of each kind per trace and has no cover trace of a final low-ring job behind one high-ring record, so these rest on the tests (and the last also on the progress proof).
+- The kal_jobq proof takes results of at most 16 beats (two bursts at most), each of its cover traces runs one whole job of a kind, and its fairness trace has the high-ring result already in the writer when the low-ring job becomes final, so longer results, longer job sequences and a high-ring hand-over while a final low-ring job waits rest on the tests (the last also on the progress proof).
 - Each coverage exclusion pins the text of every line of its range, so an edit inside a range fails the coverage check, but a reason that rests on code outside its range (such as the width of `state_e` behind kal_enc's default arm) is not checked, and the check takes the merged data to come from the RTL in the tree without comparing the two.
 - Cell counts of the same RTL differ between builds by up to 10% (kal_tree 280,950 against 311,204, `make synth-unit`), and the cause was not looked into.
 - kal_srch has +1.68 ns of setup slack at full size before placement, only 0.18 ns above the 1.5 ns that layout took from failing paths so far, on its hit weight multiply, which varied by about 0.2 ns between builds of the same file.
