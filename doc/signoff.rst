@@ -451,9 +451,50 @@ Notes on these runs:
   complete in the cycle of its leaf, so the two cannot be split without one
   more cycle per leaf.
 
-No run under the present settings had reached the final report when this
-note was written, and runs of kal_list and kal_tree under them were in
-progress.
+Runs under the present settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+kal_list and kal_tree were laid out first under these settings, side by side
+with 4 cores each (``NUM_CORES=4 make pnr UNIT=<unit>``). Beside them ran
+simulations of two to six test processes at a lower priority, and the load
+average stayed between 9 and 16 on the 8 cores. Both passed in their first
+run. In global routing Metal2 and Metal3 carried 34% to 38% of the tracks left
+to them after the adjustment, and Metal4 and Metal5 9% to 11%, so both runs
+went on into detailed routing.
+
+.. list-table:: First runs under the present settings (``make pnr UNIT=<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Global routing use, Metal2 / Metal3 / Metal4 / Metal5
+     - Setup slack after global routing
+     - Hold buffers
+     - Violations after detailed-routing iterations
+     - Detailed routing
+     - Result
+   * - kal_list
+     - 36.2% / 37.6% / 9.5% / 11.5%
+     - +0.185 ns
+     - 162
+     - 36,488, 16,118, 14,457, 600, 28, 0, then 525, 104, 95, 0 and 16, 1,
+       3, 0 after the two antenna repairs
+     - 73 min
+     - pass
+   * - kal_tree
+     - 35.5% / 34.2% / 10.7% / 9.4%
+     - +0.056 ns
+     - 8
+     - 29,107, 11,737, 10,233, 440, 6, 0, then 612, 49, 31, 0 and 89, 8, 0
+       after the two antenna repairs
+     - 63 min
+     - pass
+
+The first detailed-routing iteration ended with about half the violations of
+the same unit at the former settings (kal_list 36,488 against 75,679, kal_tree
+29,107 against 59,291). Each whole run, from synthesis to the final report,
+took about 1 h 40 min for kal_tree and 1 h 55 min for kal_list. kal_rrec, kal_enc
+and kal_sort had no run under these settings that reached the final report
+when this note was written.
 
 Hold causes
 -----------
@@ -670,8 +711,8 @@ change with it.
 Not run
 -------
 
-- kal_list, kal_tree, kal_rrec, kal_enc and kal_sort have no routed result,
-  and no run under the present settings has reached the final report.
+- kal_rrec, kal_enc and kal_sort have no routed result, and no run of theirs
+  under the present settings has reached the final report.
 - No top-level layout or top-level clock tree has been built, so the hold
   budget at the unit boundaries rests on the reference flops being clocked
   together.
