@@ -559,6 +559,18 @@ clock-tree synthesis and after global routing together. At the fast corner:
      - 4 (4 from input ports)
      - 44 (2 from input ports)
      - 54
+   * - kal_list
+     - 0.86 / 0.95 / 1.08 ns
+     - 161
+     - 25 (20 from input ports)
+     - 136 (9 from input ports)
+     - 162
+   * - kal_tree
+     - 0.87 / 0.93 / 1.00 ns
+     - 8
+     - 0
+     - 8 (8 from input ports)
+     - 8
 
 The margin is 0.1 ns, and 0.2 ns for kal_llr_in, whose row comes from its
 passing run with that margin. Its second run at 0.1 ns had 414 endpoints
@@ -568,8 +580,8 @@ comes from its RTL before stage 1 stopped selecting the metrics, which is not
 the present RTL. The other units have not been run through
 ``make hold-cause``.
 
-The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons and
-kal_sort, so the clock-tree settings stay at the defaults of the flow. In
+The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons,
+kal_list, kal_tree and kal_sort, so the clock-tree settings stay at the defaults of the flow. In
 kal_leaf and kal_srch the tree makes most of them, but they cost only 95 and
 398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run
 the same count at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of
@@ -583,8 +595,8 @@ the default tree.
 Passing layouts
 ---------------
 
-The README gives the final figures of the seven units that pass under the
-present files. Their runs (``make pnr UNIT=<unit>``) were as follows.
+The README gives the final figures of the units that pass under the present
+files. kal_list and kal_tree are described with the routing settings above. Their runs (``make pnr UNIT=<unit>``) were as follows.
 
 - kal_regs took 32 min, with 183 hold buffers where its former run needed
   993, and detailed routing reached 0 in 6 iterations from 4,473 violations.
@@ -716,8 +728,8 @@ Not run
 - No top-level layout or top-level clock tree has been built, so the hold
   budget at the unit boundaries rests on the reference flops being clocked
   together.
-- ``make hold-cause`` has not been run on kal_regs, kal_list, kal_tree,
-  kal_rrec or kal_enc, nor on the present RTL of kal_sort.
+- ``make hold-cause`` has not been run on kal_regs, kal_rrec or kal_enc, nor
+  on the present RTL of kal_sort.
 - The equivalence run of kal_cons against its build without LOG_N_MAX did not
   finish, so the two are equal only as far as the tests show.
 - The netlist of ``make synth`` has not been simulated to the end, and the
