@@ -574,7 +574,7 @@ With the earlier five-stage sorter the same attempts averaged 513 and 643 cycles
 the non-frozen leaves take about 240 and the frozen leaves about 73.
 
 At the top level (``make test``, the latency case of dv/tests/test_top.py) the noise-only attempts, which pass
-through the whole front end, average 481 cycles at A = 40 and 579 cycles at A = 140, and the longest clean attempt
+through the whole front end, average 466 cycles at A = 40 and 528 cycles at A = 140, and the longest clean attempt
 takes 649 cycles.
 
 Construction tables (kal_cons)

@@ -45,11 +45,9 @@ every file list in `rtl/`), `elab` (Yosys with `read_slang`, failing on a latch,
 multiply driven net), `formal` and `mutants`, and it fails when any of them fails. `make test` runs the same tests on
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
-On a fresh clone, with the virtual environment and the ccache folder created from scratch, `.ci/run` passed in
-11 min 56 s on an 8-core machine of 24 GiB that was also running a gate-level run (241 pytest nodes in 10 min 52 s,
-one of them skipped, `make ci` done after 11 min 39 s). The last run, on the same RTL beside two layout runs of 4
-cores each that had priority over it, passed in 40 min 49 s. Without other load an earlier version with 180 nodes
-took 14 min 50 s.
+On a fresh clone, with the virtual environment and the ccache folder created from scratch, `.ci/run` passed in 17 min 42 s on an 8-core
+machine of 24 GiB that was also running one layout run on 4 cores (279 pytest nodes in 14 min 32 s, one of them
+skipped, `make ci` done after 17 min 23 s).
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
@@ -82,17 +80,17 @@ Every figure names the make target that measured it. The targets of the requirem
 | Figure | Measured | Target | Target of make |
 |---|---|---|---|
 | Longest attempt, N=512, L=8, eight RNTIs, A from 12 to 140 | 649 cycles | 1,200 | `test` |
-| Noise-only average, same settings, A=40 / A=140 | 481 / 579 cycles | 600 | `test` |
-| 48 attempts, from the slot's last LLR beat to the first result beat | 31,409 cycles | 67,200 | `test` |
+| Noise-only average, same settings, A=40 / A=140 | 466 / 528 cycles | 600 | `test` |
+| 48 attempts, from the slot's last LLR beat to the last burst of the result | 31,572 cycles | 67,200 | `test` |
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
 | RTL line and branch coverage, 47 cover points all hit | 99.8% / 99.5% | 90% | `coverage` |
 | Mutants killed (40 rows, two waived as equivalent) | 38 | all but two waived | `mutants` |
 
-The cycle figures are those that the tests of `make test` printed in the last `make ci` run, on its coverage builds. The
-capacity figure was 31,407 cycles in the last run before the winner change, and the cause of the two cycles was not
-looked into. `doc/signoff.rst` gives the statistical settings and the bounds of `make formal`.
+The cycle figures are those that the tests of `make test` printed in the last `make ci` run, on its coverage builds.
+The noise-only averages are over 24 distinct noise frames at each A. The first burst of the capacity result was
+written 31,409 cycles after the last LLR beat. `doc/signoff.rst` gives the statistical settings and the bounds of `make formal`.
 
 ## Layout
 
