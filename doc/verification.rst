@@ -269,10 +269,13 @@ time-outs name the first one in their message.
        cycle after reset, random initial state.
      - 91
    * - latency
-     - Largest attempt and noise-only averages at N = 512, L = 8.
+     - Largest attempt and noise-only averages at N = 512, L = 8, over 24
+       distinct noise frames at each A. Each job's CYCLES must add up to no
+       more than its span at the ports.
      - 101
    * - capacity
-     - 48 attempts at N = 512, L = 8 and eight RNTIs after the last LLR beat.
+     - 48 attempts at N = 512, L = 8 and eight RNTIs after the last LLR beat,
+       timed to the last burst of the result record.
      - 102
 
 Error tests
@@ -1117,7 +1120,7 @@ Requirement targets
      - test_top.py pdcch_mix, pdcch_random, backpressure, pbch_round_trip,
        and test_core.py::core_regression per leaf
    * - Capacity
-     - 67,200 cycles after the last LLR beat
+     - 67,200 cycles from the last LLR beat to the last burst of the result
      - test_top.py::test_kal_top[capacity]
    * - Latency
      - 1,200 cycles per attempt
