@@ -59,7 +59,9 @@ its flow directory, `UNIT=<unit>` runs one), and `gls` runs the gate-level check
 |---|---|
 | `rtl/` | RTL, one file list per top (`rtl/kal_top.f` is the whole block), and `gen_kal_tables.py`, the generator of `kal_tables_pkg.sv` |
 | `dv/model/` | bit-exact reference model `kal_model` and the floating-point CA-SCL peer |
-| `dv/tests/` | unit and top-level tests; `dv/tb/` test harness tops; `dv/sim_models/` our models of the SRAM macros |
+| `dv/tests/` | unit and top-level tests |
+| `dv/tb/` | test harness tops |
+| `dv/sim_models/` | our models of the SRAM macros |
 | `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage points and exclusions, and the table of deliberate test bugs |
 | `dv/gls/` | gate-level reset testbench and netlist runners |
 | `doc/` | specification, design, verification plan, design review and sign-off |
