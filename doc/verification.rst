@@ -115,7 +115,7 @@ Only the hardest units have a testbench of their own. The harness tops
        after the cycle of an abort, the order of a waiting job's answers, a
        grant against a low-ring fetch in the same cycle, and a job locked
        behind a UCI job whose bank expires before it starts.
-     - 1 to 14, 16 to 18, 21 to 26
+     - 2 to 14, 16 to 18, 21 to 26
    * - test_llr_in.py
      - kal_llr_in
      - Read-out normalization against the model, erasure and all-zero
