@@ -869,7 +869,7 @@ memory with a sparse store over all 40 address bits, so a lost carry lands on
 bytes never written. It checks in every cycle that each ``m_axi`` address and
 write beat keeps its valid and payload until its handshake. Every record is
 compared with the model, and the timing fields that the model comparison masks
-are checked by their rules: CYCLES is 0 for ALL_ZERO, ERASED, MALFORMED and
+are checked by their rules. CYCLES is 0 for ALL_ZERO, ERASED, MALFORMED and
 SKIPPED attempts and for a STALE_SLOT job, above 0 for every decoded attempt
 and every UCI job that ran, and the job's CYCLES is at least the sum of its
 attempts'.
@@ -1552,13 +1552,13 @@ until it is taken out of the table. The cause of each row is written to
   --changed-since 1797ec0 --per-class 2``) took rows 39 to 42 from the lines
   that this change added, two in control logic and two in datapath. The table
   has 40 rows.
-- Rows 33 and 34 fault the request multiplexer of kal_cons: the other port's
-  ``n_pc_wm`` passes with a build, and the encoder's swap is dropped. Rows 35
-  and 36 fault the result writer's turn in kal_jobq: a final low-ring job
-  waits for every high-ring result, and a low-ring result never clears the
-  turn flag. Row 36 survived every earlier test, because none had both rings
-  final at once after a low-ring result, so
-  test_jobq.py::jobq_high_result_turn was added for it.
+- Rows 33 and 34 fault the request multiplexer of kal_cons. In row 33 the
+  other port's ``n_pc_wm`` passes with a build, and in row 34 the encoder's
+  swap is dropped. Rows 35 and 36 fault the result writer's turn in kal_jobq.
+  In row 35 a final low-ring job waits for every high-ring result, and in row
+  36 a low-ring result never clears the turn flag. Row 36 survived every
+  earlier test, because none had both rings final at once after a low-ring
+  result, so test_jobq.py::jobq_high_result_turn was added for it.
 - Rows 37 and 38 fault the op fields that kal_dec passes to kal_tree one
   cycle ahead. In row 37 kal_tree forwards its output register when the op
   reads a stage other than the one just written, and in row 38 kal_dec drives
@@ -1569,8 +1569,8 @@ until it is taken out of the table. The cause of each row is written to
   now checks the counts of search jobs, results and UCI encodes first, so the
   row fails there on an assertion.
 - Row 10 (the rate recovery idle flag) and row 20 (a winner that keeps every
-  RNTI alive) survived the first run. Each got a new check: test_rrec.py now
-  requires ``o_idle`` low from start to done, and
+  RNTI alive) survived the first run, and each got a new check. test_rrec.py
+  now requires ``o_idle`` low from start to done, and
   test_list.py::two_rntis_on_two_paths runs a descriptor that lists one RNTI
   eight times. Both are killed now.
 - Row 21 is waived in ``dv/mutants/waived.csv``. It changes the default of
