@@ -131,19 +131,19 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - Cell counts of the same RTL differ between builds by up to 10% (kal_tree 280,950 against 311,204, `make synth-unit`), and the cause was not looked into.
 - kal_srch has +1.68 ns of setup slack at full size before placement, only 0.18 ns above the 1.5 ns that layout took from failing paths so far, on its hit weight multiply, which varied by about 0.2 ns between builds of the same file.
 - kal_list's `pm_r` and `offset_r` still end both long compare paths and short port paths, the mix that cost kal_sort 0.60 ns of setup slack in its layout, because the list update must complete in the cycle of its leaf.
-- The whole block is 762,570 cells (`make synth`), above the architecture's estimate of 400,000 to 550,000, and kal_tree alone is 311,204 against its estimate of 200,000 to 260,000.
+- The whole block is 762,570 cells (`make synth`), above the architecture's estimate of 400,000 to 550,000, and kal_tree alone is 311,204 against its estimate of 200,000 to 260,000, because the cause of the excess was not looked into and no area was cut.
 - The hold budget at a unit boundary holds only as far as the top-level clock tree clocks the reference flops of neighbouring units together, because each port delay is referenced to one flop of its unit.
 - The gate-level checks run on unit netlists only, because the `make synth` netlist flattens to 2.3 million gates at 10.5 GB and did not finish in a simulator on our build machine.
 - For a unit inside the block `make gls-reset` shows only that its handshakes with other units are known while it is idle after reset, because those are its checked outputs.
-- The UCI test of `make gls-top` has run only in the kal_leaf and kal_enc group and the two groups that hold kal_list and kal_dec, so the other groups have run the PDCCH job alone.
-- `make gls-unit` runs the unit tests of kal_enc and kal_srch on their full-size netlists only, so the reduced kal_srch build of the layout (ATTEMPTS = 12) has not been run on a netlist.
+- The UCI test of `make gls-top` has run only in the kal_leaf and kal_enc group and the two groups that hold kal_list and kal_dec, because the other groups last ran before the test was added, so they have run the PDCCH job alone.
+- `make gls-unit` runs the unit tests of kal_enc and kal_srch on their full-size netlists only, so the reduced builds of the layout (kal_srch at ATTEMPTS = 12, kal_enc at LOG_N_MAX = 9) have not been run on a netlist.
 - An equivalence run of kal_cons against its build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because kal_jobq accepts 48 and only an assertion checks it, so such builds are used for layout only.
 - A counter at 65,535 is checked at the top level only by counter_saturation in test_top_meet.py, which CI skips unless `KAL_MEET_LONG=1` is set, because it needs 738,700 cycles (609 s in the simulator).
 - The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, because the ports show it nowhere else.
 - An abort in the cycle in which an attempt's decode ends has shown only the order in which the attempt keeps its outcome, so the order in which the abort comes first is not seen at the top level.
 - A PRODUCER write during a fetch is checked only for the earliest fetch, because no fetch can start in the cycle of the write.
-- The later-slot answer of kal_llr_bank in the cycle of a bank's expiry is checked only by the kal_jobq unit test through its bank stand-in.
+- The later-slot answer of kal_llr_bank in the cycle of a bank's expiry is checked only by the kal_jobq unit test through its bank stand-in, because no top-level stimulus has been built that lands a later-slot packet in that cycle.
 - A bank whose lock is granted in the cycle of its expiry pulse reads READY with IN_USE set in that cycle although kal_jobq refuses the grant, because clearing it there would put the expiry pulse straight onto `tready`. The bank model of the kal_jobq proof still holds a refused lock until the request drops.
 - When the WAIT_TICKS-th tick beats a new grant, or a decode ends, the bank lock clears one cycle after kal_jobq drops its request, so a waiting packet can see `tready` low one cycle longer than needed, and no data is lost.
 - Every Verilator run drives `clk` and `rst_n` low before the first evaluation through a cocotb start-up step that repeats cocotb 2.1's own step list with two private names, so it must be checked again on a cocotb upgrade.
