@@ -457,10 +457,12 @@ Runs under the present settings
 kal_list and kal_tree were laid out first under these settings, side by side
 with 4 cores each (``NUM_CORES=4 make pnr UNIT=<unit>``). Beside them ran
 simulations of two to six test processes at a lower priority, and the load
-average stayed between 9 and 16 on the 8 cores. Both passed in their first
-run. In global routing Metal2 and Metal3 carried 34% to 38% of the tracks left
-to them after the adjustment, and Metal4 and Metal5 9% to 11%, so both runs
-went on into detailed routing.
+average stayed between 9 and 16 on the 8 cores. kal_rrec followed beside
+kal_list, then beside a CI run, and kal_enc beside kal_rrec. In global routing
+Metal2 and Metal3 carried 30% to 45% of the tracks left to them after the
+adjustment, and Metal4 and Metal5 8% to 22%. kal_rrec's Metal2 at 41% was
+taken as within the intended 40%, and its run went on into detailed routing
+like the others.
 
 .. list-table:: First runs under the present settings (``make pnr UNIT=<unit>``)
    :header-rows: 1
@@ -488,13 +490,37 @@ went on into detailed routing.
        after the two antenna repairs
      - 63 min
      - pass
+   * - kal_rrec
+     - 41.2% / 45.5% / 21.7% / 21.9%
+     - +0.121 ns
+     - 67
+     - 44,160, 18,543, 16,355, 1,013, 11, 0, then five antenna repair rounds
+       that ended at 0 (2,395 at the most)
+     - 85 min
+     - pass, one antenna violation reported
+   * - kal_enc
+     - 30.1% / 30.3% / 8.0% / 8.0%
+     - +0.040 ns
+     - 1,107
+     - 24,402, 9,577, 8,330, 393, 11, 0, then 485, 33, 14, 0 after the
+       antenna repair
+     - 36 min
+     - fails fast-corner hold by 0.009 ns
 
 The first detailed-routing iteration ended with about half the violations of
 the same unit at the former settings (kal_list 36,488 against 75,679, kal_tree
 29,107 against 59,291). Each whole run, from synthesis to the final report,
-took about 1 h 40 min for kal_tree and 1 h 55 min for kal_list. kal_rrec, kal_enc
-and kal_sort had no run under these settings that reached the final report
-when this note was written.
+took about 1 h 40 min for kal_tree, 1 h 55 min for kal_list, 1 h 55 min for
+kal_rrec and 1 h 10 min for kal_enc. kal_sort has had no run under these
+settings.
+
+kal_enc's worst fast-corner hold path runs from ``u_out.read_r[0]`` through
+one buffer to ``B_ADDR[0]`` of its SRAM macro, with 0.751 ns of arrival against
+0.760 ns required. The other endpoints below 0.12 ns are data pins of the
+same macro and one flop of kal_enc_polar. This is the loss of the macro's
+address pins after the last hold repair that kal_llr_in showed before its
+margin went to 0.2 ns, and kal_enc already repairs to 0.2 ns. Its second run
+has not been made.
 
 Hold causes
 -----------
@@ -723,8 +749,8 @@ change with it.
 Not run
 -------
 
-- kal_rrec, kal_enc and kal_sort have no routed result, and no run of theirs
-  under the present settings has reached the final report.
+- kal_sort has no run under the present settings, and kal_enc has had one,
+  which misses fast-corner hold by 0.009 ns.
 - No top-level layout or top-level clock tree has been built, so the hold
   budget at the unit boundaries rests on the reference flops being clocked
   together.

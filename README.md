@@ -112,15 +112,16 @@ hold slack at either corner in the routed design. Antenna violations are reporte
 | kal_cons | LOG_N_MAX=7 | 47,734 | 607,858 | +0.825 / +0.368 ns | +5.712 / +0.093 ns | 0 | 0 | 0 | pass |
 | kal_list | L=4, LOG_N_MAX=8 | 57,701 | 710,356 | +0.911 / +0.356 ns | +5.248 / +0.090 ns | 0 | 0 | 0 | pass |
 | kal_tree | L=4, LOG_N_MAX=6 | 47,918 | 609,940 | +0.698 / +0.340 ns | +5.248 / +0.076 ns | 0 | 0 | 0 | pass |
-| kal_rrec | LOG_N_MAX=8 | | | | | | | | no routed result under the present settings |
-| kal_enc | LOG_N_MAX=9 | | | | | | | | no routed result under the present settings |
+| kal_rrec | LOG_N_MAX=8 | 60,083 | 828,992 | +0.195 / +0.352 ns | +5.584 / +0.070 ns | 0 | 0 | 1 | pass |
+| kal_enc | LOG_N_MAX=9 | 37,939 | 523,326 | +0.758 / +0.099 ns | +5.076 / -0.009 ns | 0 | 0 | 0 | fails fast hold (first run) |
 | kal_sort | L=4 | | | | | | | | no routed result under the present settings |
 
 The gate-level checks run on the unit netlists of `make synth-unit`. Every unit netlist leaves reset from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with every unit netlist in place of its RTL, in six groups (`make gls-top`).
 
 ## Known issues
 
-- kal_rrec, kal_enc and kal_sort have no routed result, because their runs at the former settings met 46,611 to 111,625 violations in their first detailed-routing iteration and no run of theirs under the present settings has finished (`make pnr UNIT=<unit>`, doc/signoff.rst).
+- kal_sort has no routed result, because its runs at the former settings met 46,611 violations in their first detailed-routing iteration and it has had no run under the present settings (`make pnr UNIT=kal_sort`, doc/signoff.rst).
+- kal_enc's first run under the present settings misses fast-corner hold by 0.009 ns on `B_ADDR[0]` of its SRAM macro, from `u_out.read_r[0]`, because the address pins lose slack after the last hold repair as kal_llr_in's did, and its second run has not been made (`make pnr UNIT=kal_enc`).
 - One saturated-random attempt in 50,000 passed (AL1, A=15, metric 184 against a gate of 216, `dv/stats.py false-detection`), which is at the target of one in 50,000 and leaves no margin to it.
 - Near-RNTI DCIs whose RNTI differs from a listed one in a single bit anywhere passed 6 times in 50,000 at the reset SHADOW_MARGIN of 16, because a margin of 0, which blocks them all, cost about 0.3 dB at AL2 and 0.4 dB at AL8 (`dv/stats.py`).
 - No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode carries CRC-24, so only the decoder-core testbench runs that case.
