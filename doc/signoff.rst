@@ -507,9 +507,10 @@ like the others.
      - 36 min
      - fails fast-corner hold by 0.009 ns
 
-The first detailed-routing iteration ended with about half the violations of
-the same unit at the former settings (kal_list 36,488 against 75,679, kal_tree
-29,107 against 59,291). Each whole run, from synthesis to the final report,
+The first detailed-routing iteration ended with half the violations of the
+same unit at the former settings or fewer (kal_list 36,488 against 75,679,
+kal_tree 29,107 against 59,291, kal_rrec 44,160 against 111,625 and kal_enc
+24,402 against 48,603). Each whole run, from synthesis to the final report,
 took about 1 h 40 min for kal_tree, 1 h 55 min for kal_list, 1 h 55 min for
 kal_rrec and 1 h 10 min for kal_enc. kal_sort has had no run under these
 settings.
@@ -607,8 +608,8 @@ the present RTL. The other units have not been run through
 ``make hold-cause``.
 
 The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons,
-kal_list, kal_tree and kal_sort, so the clock-tree settings stay at the defaults of the flow. In
-kal_leaf and kal_srch the tree makes most of them, but they cost only 95 and
+kal_list, kal_tree and kal_sort, so the clock-tree settings stay at the
+defaults of the flow. In kal_leaf and kal_srch the tree makes most of them, but they cost only 95 and
 398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run
 the same count at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of
 them made by the logic, most of them a flop that feeds its own D input. That
@@ -622,7 +623,8 @@ Passing layouts
 ---------------
 
 The README gives the final figures of the units that pass under the present
-files. kal_list and kal_tree are described with the routing settings above. Their runs (``make pnr UNIT=<unit>``) were as follows.
+files. kal_list, kal_tree and kal_rrec are described with the routing settings
+above, and the runs of the others (``make pnr UNIT=<unit>``) were as follows.
 
 - kal_regs took 32 min, with 183 hold buffers where its former run needed
   993, and detailed routing reached 0 in 6 iterations from 4,473 violations.

@@ -1337,8 +1337,8 @@ task shows the writer's turn rule at depth 47. A low-ring job becomes final
 while a high-ring result is being written, the next high-ring job becomes
 final behind it, and the low-ring job takes the writer ahead of that job and
 retires. In both tasks the memory, kal_srch and kal_enc answer at once, but
-the fair task keeps the W and B stalls, because without them the high-ring result
-ends before the next high-ring job is final. No trace shows a high-ring job
+the fair task keeps the W and B stalls, because without them the high-ring
+result ends before the next high-ring job is final. No trace shows a high-ring job
 that takes the writer while a final low-ring job waits, and no trace runs more
 than one whole job of a kind. Results of more than 16 beats, which take more
 bursts, are left to simulation.

@@ -45,9 +45,9 @@ every file list in `rtl/`), `elab` (Yosys with `read_slang`, failing on a latch,
 multiply driven net), `formal` and `mutants`, and it fails when any of them fails. `make test` runs the same tests on
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
-On a fresh clone, with the virtual environment and the ccache folder created from scratch, `.ci/run` passed in 17 min 42 s on an 8-core
-machine of 24 GiB that was also running one layout run on 4 cores (279 pytest nodes in 14 min 32 s, one of them
-skipped, `make ci` done after 17 min 23 s).
+On a fresh clone, with the virtual environment and the ccache folder created from scratch, `.ci/run` passed in
+17 min 42 s on an 8-core machine of 24 GiB that was also running one layout run on 4 cores (279 pytest nodes in
+14 min 32 s, one of them skipped, `make ci` done after 17 min 23 s).
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
@@ -92,7 +92,8 @@ Every figure names the make target that measured it. The targets of the requirem
 
 The cycle figures are those that the tests of `make test` printed in the last `make ci` run, on its coverage builds.
 The noise-only averages are over 24 distinct noise frames at each A. The first burst of the capacity result was
-written 31,409 cycles after the last LLR beat. `doc/signoff.rst` gives the statistical settings and the bounds of `make formal`.
+written 31,409 cycles after the last LLR beat. `doc/signoff.rst` gives the statistical settings and the bounds of
+`make formal`.
 
 ## Layout
 
