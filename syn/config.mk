@@ -62,7 +62,9 @@ PNR_PIN_TCL_kal_dec ?= $(KALMIA_HOME)/syn/clk_pin.tcl
 PNR_UTILIZATION_kal_list ?= 30
 PNR_UTILIZATION_kal_tree ?= 30
 PNR_UTILIZATION_kal_rrec ?= 30
-PNR_UTILIZATION_kal_enc ?= 28
+# kal_enc's first run at 28% missed fast-corner hold by 0.009 ns on an SRAM address pin that had 0.23 ns of slack
+# after global routing, so its second run has a larger core, which moves the macro and the flops that drive it
+PNR_UTILIZATION_kal_enc ?= 24
 PNR_UTILIZATION_kal_sort ?= 28
 PNR_DENSITY_kal_list ?= 0.40
 PNR_DENSITY_kal_tree ?= 0.40
