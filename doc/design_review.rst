@@ -96,8 +96,7 @@ path to the best-metric one.
      - The estimate is 400,000 to 550,000 cells, and place and route runs kal_tree and kal_sort at reduced sizes.
      - ``make synth-unit`` per unit, and ``make synth`` of the whole design gives 762,570 cells with +0.76 ns of
        setup slack at the slow corner before placement, above the estimate (known issue). ``make pnr`` takes
-       kal_tree and kal_sort at L=4, and neither has a finished layout under the final constraints yet (Layout
-       section of the README, and the earlier runs in the sign-off note).
+       kal_tree and kal_sort at L=4, and both pass under the final constraints (Layout section of the README).
    * - R16
      - The 2048x64 SRAM's slow-corner clock-to-output of about 9.05 ns leaves about 1 ns of the 10.4 ns period.
      - minor

@@ -318,8 +318,14 @@ global routing:
      - 0.50
      - 0.40
      - 0.20
-   * - kal_enc, kal_sort
+   * - kal_sort
      - 28%
+     - 0.35
+     - 0.50
+     - 0.40
+     - 0.20
+   * - kal_enc
+     - 24%
      - 0.35
      - 0.50
      - 0.40
@@ -332,7 +338,9 @@ global routing:
      - 0.20
 
 The placer refuses a density below the core utilization, so each core is
-sized below its density. kal_enc and kal_sort start lowest.
+sized below its density. kal_enc and kal_sort start lowest. kal_enc's first
+run at 28% missed fast-corner hold by 0.009 ns (see below), and its second run
+has the larger core at 24%.
 
 We changed the settings because the earlier runs of these units under the
 present constraints got through global routing with no overflow and then met
@@ -458,7 +466,10 @@ kal_list and kal_tree were laid out first under these settings, side by side
 with 4 cores each (``NUM_CORES=4 make pnr UNIT=<unit>``). Beside them ran
 simulations of two to six test processes at a lower priority, and the load
 average stayed between 9 and 16 on the 8 cores. kal_rrec followed beside
-kal_list, then beside a CI run, and kal_enc beside kal_rrec. In global routing
+kal_list, then beside a CI run, and kal_enc beside kal_rrec. kal_sort and the
+second run of kal_enc ran side by side later, with 4 cores each, beside
+simulations of up to five test processes at a lower priority (load average 6
+to 8). In global routing
 Metal2 and Metal3 carried 30% to 45% of the tracks left to them after the
 adjustment, and Metal4 and Metal5 8% to 22%. kal_rrec's Metal2 at 41% was
 taken as within the intended 40%, and its run went on into detailed routing
@@ -498,7 +509,7 @@ like the others.
        that ended at 0 (2,395 at the most)
      - 85 min
      - pass, one antenna violation reported
-   * - kal_enc
+   * - kal_enc, 28%
      - 30.1% / 30.3% / 8.0% / 8.0%
      - +0.040 ns
      - 1,107
@@ -506,22 +517,44 @@ like the others.
        antenna repair
      - 36 min
      - fails fast-corner hold by 0.009 ns
+   * - kal_enc, 24%
+     - 27.8% / 26.8% / 6.6% / 6.2%
+     - -0.02 ns
+     - 1,034
+     - 24,083, 9,026, 8,187, 312, 1, 0, then 353, 57, 30, 0 and 34, 1, 2, 0
+       after the two antenna repairs
+     - 36 min
+     - pass
+   * - kal_sort
+     - 38.8% / 39.5% / 9.7% / 8.6%
+     - +0.07 ns
+     - 172
+     - 22,002, 10,747, 9,651, 443, 4, 3, 3, 0, then 397, 43, 25, 0 and 12, 7,
+       17, 0 after the two antenna repairs
+     - 39 min
+     - pass
 
 The first detailed-routing iteration ended with half the violations of the
 same unit at the former settings or fewer (kal_list 36,488 against 75,679,
 kal_tree 29,107 against 59,291, kal_rrec 44,160 against 111,625 and kal_enc
 24,402 against 48,603). Each whole run, from synthesis to the final report,
 took about 1 h 40 min for kal_tree, 1 h 55 min for kal_list, 1 h 55 min for
-kal_rrec and 1 h 10 min for kal_enc. kal_sort has had no run under these
-settings.
+kal_rrec, 1 h 10 min and 1 h for the two runs of kal_enc, and 50 min for
+kal_sort. kal_sort's first iteration ended with 22,002 violations against
+46,611 in its run on its former RTL at the former settings.
 
 kal_enc's worst fast-corner hold path runs from ``u_out.read_r[0]`` through
 one buffer to ``B_ADDR[0]`` of its SRAM macro, with 0.751 ns of arrival against
 0.760 ns required. The other endpoints below 0.12 ns are data pins of the
 same macro and one flop of kal_enc_polar. This is the loss of the macro's
 address pins after the last hold repair that kal_llr_in showed before its
-margin went to 0.2 ns, and kal_enc already repairs to 0.2 ns. Its second run
-has not been made.
+margin went to 0.2 ns, and kal_enc already repairs to 0.2 ns. After global
+routing the same path had +0.23 ns at the fast corner. The hold margins stay
+as they are, so the second run has a larger core, which places the macro and
+the flops that drive it anew. It passes with +0.049 ns of fast-corner hold
+slack. Its setup slack of -0.02 ns after global routing, from
+``i_uci_start`` into ``u_rm.s2_index_r[8]``, became +0.930 ns in the routed
+design.
 
 Hold causes
 -----------
@@ -569,11 +602,11 @@ clock-tree synthesis and after global routing together. At the fast corner:
      - 198 (192 from input ports)
      - 398
    * - kal_sort
-     - 0.32 / 0.36 / 0.44 ns
-     - 93
-     - 11
-     - 82 (5 from input ports)
-     - 109
+     - 0.64 / 0.71 / 0.76 ns
+     - 169
+     - 6 (4 from input ports)
+     - 163 (159 from input ports)
+     - 172
    * - kal_leaf
      - 0.61 / 0.70 / 0.80 ns
      - 111
@@ -598,18 +631,28 @@ clock-tree synthesis and after global routing together. At the fast corner:
      - 0
      - 8 (8 from input ports)
      - 8
+   * - kal_rrec
+     - 1.10 / 1.17 / 1.35 ns
+     - 64
+     - 15 (15 from input ports)
+     - 49 (12 from input ports)
+     - 67
+   * - kal_enc
+     - 0.98 / 1.03 / 1.16 ns
+     - 943
+     - 7 (2 from input ports)
+     - 936 (66 from input ports)
+     - 1,034
 
-The margin is 0.1 ns, and 0.2 ns for kal_llr_in, whose row comes from its
-passing run with that margin. Its second run at 0.1 ns had 414 endpoints
-below the margin, 380 of them made by the logic, and 427 hold buffers.
-kal_dec's row comes from its passing run on its present RTL. kal_sort's row
-comes from its RTL before stage 1 stopped selecting the metrics, which is not
-the present RTL. The other units have not been run through
-``make hold-cause``.
+The margin is 0.1 ns, and 0.2 ns for kal_llr_in and kal_enc. Each row comes
+from the unit's passing run. kal_llr_in's second run at 0.1 ns had 414
+endpoints below the margin, 380 of them made by the logic, and 427 hold buffers.
+kal_regs has not been run through ``make hold-cause``, because its run
+folder was not kept.
 
 The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons,
-kal_list, kal_tree and kal_sort, so the clock-tree settings stay at the
-defaults of the flow. In kal_leaf and kal_srch the tree makes most of them, but they cost only 95 and
+kal_list, kal_tree, kal_rrec, kal_enc and kal_sort, so the clock-tree settings
+stay at the defaults of the flow. In kal_leaf and kal_srch the tree makes most of them, but they cost only 95 and
 398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run
 the same count at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of
 them made by the logic, most of them a flop that feeds its own D input. That
@@ -623,8 +666,8 @@ Passing layouts
 ---------------
 
 The README gives the final figures of the units that pass under the present
-files. kal_list, kal_tree and kal_rrec are described with the routing settings
-above, and the runs of the others (``make pnr UNIT=<unit>``) were as follows.
+files. kal_list, kal_tree, kal_rrec, kal_enc and kal_sort are described with
+the routing settings above, and the runs of the others (``make pnr UNIT=<unit>``) were as follows.
 
 - kal_regs took 32 min, with 183 hold buffers where its former run needed
   993, and detailed routing reached 0 in 6 iterations from 4,473 violations.
@@ -751,13 +794,10 @@ change with it.
 Not run
 -------
 
-- kal_sort has no run under the present settings, and kal_enc has had one,
-  which misses fast-corner hold by 0.009 ns.
 - No top-level layout or top-level clock tree has been built, so the hold
   budget at the unit boundaries rests on the reference flops being clocked
   together.
-- ``make hold-cause`` has not been run on kal_regs, kal_rrec or kal_enc, nor
-  on the present RTL of kal_sort.
+- ``make hold-cause`` has not been run on kal_regs.
 - The equivalence run of kal_cons against its build without LOG_N_MAX did not
   finish, so the two are equal only as far as the tests show.
 - The netlist of ``make synth`` has not been simulated to the end, and the

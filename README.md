@@ -13,13 +13,19 @@ and it encodes uplink UCI. The RTL is hand-written SystemVerilog for IHP SG13G2 
                └── UCI job ──► kal_enc ──► m_axis_uci
 ```
 
+## Release
+
+This is release 1.0. Every unit of kal_top passes its layout at 96 MHz under the present files (section Layout), and
+every unit netlist leaves reset from X and runs the PDCCH job in kal_top.
+
 ## Features
 
 - PDCCH blind search of up to 48 candidates per job against up to eight RNTIs, with per-candidate checks, duplicate
   hits from nested candidates settled at the end of the job, and a shadow rule against DCIs of other terminals whose
   RNTI is close to ours.
-- PBCH decode with payload descrambling and de-interleaving, and UCI encode (CRC-6 with PC bits or CRC-11, rate
-  matching with the channel interleaver) into an 8,192-bit buffer drained onto a 32-bit AXI4-Stream.
+- PBCH decode with payload descrambling and de-interleaving, and UCI encode of one code block (CRC-6 with PC bits or
+  CRC-11, rate matching with the channel interleaver) into an 8,192-bit buffer drained onto a 32-bit AXI4-Stream. A
+  UCI payload that needs code-block segmentation (A >= 1,013, or A >= 360 with E >= 1,088) ends UNSUPPORTED.
 - List size 8, 4 or 2 per job, N from 32 to 512 for decode and up to 1,024 for encode, repetition, puncturing and
   shortening, all selected at run time in one design.
 - Slot ingest into two SRAM banks with per-CCE erasure flags and per-candidate normalization to 6-bit sign-magnitude.
@@ -114,15 +120,14 @@ hold slack at either corner in the routed design. Antenna violations are reporte
 | kal_list | L=4, LOG_N_MAX=8 | 57,701 | 710,356 | +0.911 / +0.356 ns | +5.248 / +0.090 ns | 0 | 0 | 0 | pass |
 | kal_tree | L=4, LOG_N_MAX=6 | 47,918 | 609,940 | +0.698 / +0.340 ns | +5.248 / +0.076 ns | 0 | 0 | 0 | pass |
 | kal_rrec | LOG_N_MAX=8 | 60,083 | 828,992 | +0.195 / +0.352 ns | +5.584 / +0.070 ns | 0 | 0 | 1 | pass |
-| kal_enc | LOG_N_MAX=9 | 37,939 | 523,326 | +0.758 / +0.099 ns | +5.076 / -0.009 ns | 0 | 0 | 0 | fails fast hold (first run) |
-| kal_sort | L=4 | | | | | | | | no routed result under the present settings |
+| kal_enc | LOG_N_MAX=9 | 38,050 | 524,677 | +0.930 / +0.186 ns | +5.030 / +0.049 ns | 0 | 0 | 0 | pass |
+| kal_sort | L=4 | 33,649 | 393,961 | +0.689 / +0.288 ns | +5.166 / +0.044 ns | 0 | 0 | 0 | pass |
 
 The gate-level checks run on the unit netlists of `make synth-unit`. Every unit netlist leaves reset from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with every unit netlist in place of its RTL, in six groups (`make gls-top`).
 
 ## Known issues
 
-- kal_sort has no routed result, because its runs at the former settings met 46,611 violations in their first detailed-routing iteration and it has had no run under the present settings (`make pnr UNIT=kal_sort`, doc/signoff.rst).
-- kal_enc's first run under the present settings misses fast-corner hold by 0.009 ns on `B_ADDR[0]` of its SRAM macro, from `u_out.read_r[0]`, because the address pins lose slack after the last hold repair as kal_llr_in's did, and its second run has not been made (`make pnr UNIT=kal_enc`).
+- The SRAM address pins of kal_enc and kal_llr_in lose hold slack between the last hold repair, after global routing, and the routed design, because the flow repairs hold no more after detailed routing. kal_enc passes with +0.049 ns in its second run after missing by 0.009 ns in its first, so a change near its macro can bring the miss back (`make pnr UNIT=kal_enc`).
 - One saturated-random attempt in 50,000 passed (AL1, A=15, metric 184 against a gate of 216, `dv/stats.py false-detection`), which is at the target of one in 50,000 and leaves no margin to it.
 - Near-RNTI DCIs whose RNTI differs from a listed one in a single bit anywhere passed 6 times in 50,000 at the reset SHADOW_MARGIN of 16, because a margin of 0, which blocks them all, cost about 0.3 dB at AL2 and 0.4 dB at AL8 (`dv/stats.py`).
 - No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode carries CRC-24, so only the decoder-core testbench runs that case.
