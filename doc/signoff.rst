@@ -318,14 +318,8 @@ global routing:
      - 0.50
      - 0.40
      - 0.20
-   * - kal_sort
-     - 28%
-     - 0.35
-     - 0.50
-     - 0.40
-     - 0.20
-   * - kal_enc
-     - 24%
+   * - kal_enc, kal_sort
+     - 28% (kal_enc 24%)
      - 0.35
      - 0.50
      - 0.40
@@ -644,30 +638,33 @@ clock-tree synthesis and after global routing together. At the fast corner:
      - 936 (66 from input ports)
      - 1,034
 
-The margin is 0.1 ns, and 0.2 ns for kal_llr_in and kal_enc. Each row comes
-from the unit's passing run. kal_llr_in's second run at 0.1 ns had 414
-endpoints below the margin, 380 of them made by the logic, and 427 hold buffers.
-kal_regs has not been run through ``make hold-cause``, because its run
-folder was not kept.
+The margin is 0.1 ns, and 0.2 ns for kal_llr_in and kal_enc. kal_llr_in's row
+comes from its passing run with that margin, kal_dec's from its passing run on
+its present RTL, and those of kal_list, kal_tree, kal_rrec, kal_enc and
+kal_sort from their passing runs under the present settings. kal_llr_in's
+second run at 0.1 ns had 414 endpoints below the margin, 380 of them made by
+the logic, and 427 hold buffers. kal_regs has not been run through
+``make hold-cause``, because its run folder was not kept.
 
 The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons,
 kal_list, kal_tree, kal_rrec, kal_enc and kal_sort, so the clock-tree settings
-stay at the defaults of the flow. In kal_leaf and kal_srch the tree makes most of them, but they cost only 95 and
-398 hold buffers, and both units pass. On kal_jobq's tree of an earlier run
-the same count at the former 0.2 ns margin gave 7,081 endpoints, 7,035 of
-them made by the logic, most of them a flop that feeds its own D input. That
-margin, and not the tree, gave the 7,887 delay cells of that run. A trial on
-the placement of that run with a clock buffer every 300 um
-(CTS_BUF_DISTANCE) cut the skew from 0.26 to 0.09 ns and the hold buffers
-from 556 to 438. It was not taken further because the runs had started with
-the default tree.
+stay at the defaults of the flow. In kal_leaf and kal_srch the tree makes most
+of them, but they cost only 95 and 398 hold buffers, and both units pass. On
+kal_jobq's tree of an earlier run the same count at the former 0.2 ns margin
+gave 7,081 endpoints, 7,035 of them made by the logic, most of them a flop
+that feeds its own D input. That margin, and not the tree, gave the 7,887
+delay cells of that run. A trial on the placement of that run with a clock
+buffer every 300 um (CTS_BUF_DISTANCE) cut the skew from 0.26 to 0.09 ns and
+the hold buffers from 556 to 438. It was not taken further because the runs
+had started with the default tree.
 
 Passing layouts
 ---------------
 
 The README gives the final figures of the units that pass under the present
 files. kal_list, kal_tree, kal_rrec, kal_enc and kal_sort are described with
-the routing settings above, and the runs of the others (``make pnr UNIT=<unit>``) were as follows.
+the routing settings above, and the runs of the others
+(``make pnr UNIT=<unit>``) were as follows.
 
 - kal_regs took 32 min, with 183 hold buffers where its former run needed
   993, and detailed routing reached 0 in 6 iterations from 4,473 violations.
