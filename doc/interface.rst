@@ -621,9 +621,9 @@ and are cleared by any write.
      - 0x0DC
      - a job retired in which the deadline aborted or skipped at least one attempt
    * - 10
-     - UNSUPPORTED
-     - 0x0E0
-     - a job retired with status UNSUPPORTED
+     - 
+     - 
+     - Reserved, reads 0
    * - 11
      - ABORT_DONE
      - 
@@ -632,7 +632,8 @@ and are cleared by any write.
 ``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, a level that follows the
 registers in the same cycle. The counter of cause bit b is at offset
 0x0C0 + 4 (b - 2). Attempt-level MALFORMED entries are not counted, because
-the result shows them.
+the result shows them. Bit 10 and offset 0x0E0 belonged to the former job
+status UNSUPPORTED. They read 0 and ignore writes, also in IRQ_ENABLE.
 
 Configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -829,11 +830,12 @@ Every descriptor starts with the same 16 bytes.
    * - 26
      - 2
      - E
-     - Coded bits, K + n_PC to 8,192
+     - Coded bits, up to 8,192 (section Malformed jobs and candidates gives the lower bound)
    * - 28
      - 2
      - N
-     - 0 for the rule of section N selection, otherwise a power of two from 32 to 1,024
+     - 0 for the rule of section N selection, otherwise the code length of each code block, a power of two from
+       32 to 1,024
    * - 30
      - 34
      - 
@@ -936,19 +938,27 @@ at most 2,336 bytes, and it is written as consecutive bursts from RESULT_ADDR.
    * - 24
      - 2
      - E
-     - E of a UCI job with status OK, otherwise 0
+     - E of one code block of a UCI job with status OK (E_r for two blocks), otherwise 0
    * - 26
      - 2
      - N
-     - Code length N of a UCI job with status OK, otherwise 0
+     - Code length N of one code block of a UCI job with status OK, otherwise 0
    * - 28
-     - 4
+     - 1
+     - BLOCKS
+     - Number of code blocks C (1 or 2) of a UCI job with status OK, otherwise 0
+   * - 29
+     - 1
      - 
      - Reserved
+   * - 30
+     - 2
+     - K
+     - K of one code block of a UCI job with status OK (A plus the CRC length, or K_r for two blocks), otherwise 0
 
 A decode job starts with its first attempt, after its bank is locked, and a
 UCI job starts with its payload read. A job that ends before it starts has
-CYCLES 0. These are a MALFORMED or UNSUPPORTED job, a PDCCH job with no
+CYCLES 0. These are a MALFORMED job, a PDCCH job with no
 candidates, a job aborted or stale before its start, and a PDCCH job whose
 candidate-list read fails. The candidate list or payload of a job that ends at
 its descriptor check is never read.
@@ -1070,8 +1080,8 @@ Codes
      - ABORTED
      - CTRL.ABORT ended the job
    * - 5
-     - UNSUPPORTED
-     - A UCI payload needs code-block segmentation
+     - 
+     - Reserved, never produced (the former UNSUPPORTED)
 
 .. list-table:: Attempt status
    :header-rows: 1
@@ -1128,13 +1138,15 @@ status MALFORMED and ATTEMPTS = 0, and the queue continues with the next job.
 - PBCH: FIRST_CCE is above 120, L_MAX is not 4, 8 or 64, or N_ID_CELL is above
   1007.
 - UCI: A is below 12 or above 1,706.
-- UCI, when A passes: E is below K + n_PC or above 8,192, or N is not 0 and is
-  not a power of two from 32 to 1,024, or is below K + n_PC. Here K = A + 6 and
-  n_PC = 3 for A up to 19, and K = A + 11 and n_PC = 0 otherwise.
+- UCI with one code block, when A passes: E is below K + n_PC or above 8,192,
+  or N is not 0 and is not a power of two from 32 to 1,024, or is below
+  K + n_PC. Here K = A + 6 and n_PC = 3 for A up to 19, and K = A + 11 and
+  n_PC = 0 otherwise.
+- UCI with two code blocks, when A passes: E is below 2 K_r or above 8,192, or
+  N is not 0 and is not a power of two from 32 to 1,024, or is below K_r.
 
-A UCI job whose A passes and that needs segmentation ends with UNSUPPORTED
-before the E and N checks. Segmentation is needed for A >= 1,013, and for
-A >= 360 with E >= 1,088.
+Whether a UCI job has one or two code blocks is decided from A and the E field
+before the E and N checks, as given in section Two code blocks.
 
 An attempt-level check fails one attempt. It gets a MALFORMED record and the
 job continues with the next entry. The checks are made when the attempt is
@@ -1481,8 +1493,10 @@ and the three bits ā_29 to ā_31.
 UCI encoding
 ------------
 
-UCI encoding follows 3GPP TS 38.212 clauses 6.3.1.2 to 6.3.1.4 for one code
-block:
+UCI encoding follows 3GPP TS 38.212 clauses 6.3.1.2 to 6.3.1.5. A payload of
+A bits is one code block, except that it is split into two code blocks when
+A >= 1,013, or when A >= 360 and E >= 1,088 (section Two code blocks). One
+code block is encoded as follows:
 
 1. CRC: CRC-6 (g = x^6 + x^5 + 1) for A from 12 to 19, CRC-11
    (g = x^11 + x^10 + x^9 + x^5 + 1) otherwise, with a zero start state and no
@@ -1496,6 +1510,34 @@ block:
    (repetition, puncturing for 16K <= 7E, shortening otherwise).
 6. Channel interleaving of clause 5.4.1.3 with I_BIL = 1, giving f_0 to
    f_(E-1).
+
+Two code blocks
+~~~~~~~~~~~~~~~
+
+A job with two code blocks (C = 2) is encoded as two code blocks of the same
+size, and their coded bits are concatenated as in clauses 5.2.1, 6.3.1.2.1 and
+6.3.1.5:
+
+1. A' = 2 ceil(A / 2). When A is odd, a filler 0 is placed ahead of the
+   payload, so the padded payload is a'_0 = 0 and a'_(i+1) = a_i. When A is
+   even, a'_i = a_i.
+2. Code block r (0 or 1) carries a'_(r A'/2) to a'_((r+1) A'/2 - 1), and gets
+   its own CRC-11 over these A' / 2 bits, the filler included. Each block has
+   K_r = A' / 2 + 11 and n_PC = 0.
+3. Each block has E_r = floor(E / 2). N follows section N selection with
+   K = K_r and E = E_r, or is the explicit N, and it is the same for both
+   blocks, as is the frozen set.
+4. Each block is polar encoded, rate matched with E_r and K_r, and channel
+   interleaved with E_r as in steps 4 to 6 above, giving f^r_0 to
+   f^r_(E_r - 1).
+5. The packet bits are f_j = f^0_j and f_(E_r + j) = f^1_j for j below E_r.
+   When E is odd, the last bit f_(E-1) is 0.
+
+For example, A = 361 and E = 1,091 give A' = 362, a filler 0 ahead of a_0,
+block 0 carrying the filler and a_0 to a_179, block 1 carrying a_180 to
+a_360, K_r = 192, E_r = 545, N = 512 with puncturing, and a packet of 1,091
+bits whose last bit is 0. Beat 17 of the packet carries f^0_544 in bit 0 and
+f^1_0 to f^1_30 in bits 1 to 31.
 
 UCI output
 ~~~~~~~~~~
