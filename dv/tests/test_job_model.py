@@ -164,8 +164,10 @@ def test_job_level_checks():
     assert J.job_check(J.parse_descriptor(UciJob(1, payload, 50).pack()), 1) == J.JOB_MALFORMED
     assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(12), 20).pack()), 1) == J.JOB_MALFORMED
     assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(12), 21).pack()), 1) == J.JOB_OK
-    assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(1013), 2000).pack()), 1) == J.JOB_UNSUPPORTED
-    assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(360), 1088).pack()), 1) == J.JOB_UNSUPPORTED
+    assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(1013), 2000).pack()), 1) == J.JOB_OK
+    assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(360), 1088).pack()), 1) == J.JOB_OK
+    assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(1013), 1035).pack()), 1) == J.JOB_MALFORMED
+    assert J.job_check(J.parse_descriptor(UciJob(1, np.zeros(1706), 8193).pack()), 1) == J.JOB_MALFORMED
     assert J.job_check(J.parse_descriptor(UciJob(1, payload, 200, n=48).pack()), 1) == J.JOB_MALFORMED
     empty = J.empty_job(PdcchJob(9, RNTIS[:1], []).pack())
     assert empty.status == J.JOB_OK and empty.pack()[6] == 0

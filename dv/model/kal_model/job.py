@@ -3,14 +3,14 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .construction import MODE_PBCH, MODE_PDCCH, build_code, select_log2_n, select_rm_mode, subblock_pattern
-from .encoder import encode_uci
+from .encoder import encode_uci, is_power_of_two_in, uci_fields_legal, uci_layout
 from .frontend import CCE_LLRS, READ_ALL_ZERO, READ_ERASED, candidate_readout, descramble, gold_sequence, \
     pdcch_c_init, rate_recover
 from .scl import ABS_MAX, STATUS, Attempt, decode
 
 # CODES
 MODE_CODE_PDCCH, MODE_CODE_PBCH, MODE_CODE_UCI = 1, 2, 3
-JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED, JOB_UNSUPPORTED = range(6)
+JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED = range(5)
 ATT = STATUS
 ATT_STATUS_COUNT = 11
 LIST_SIZES = {1: 2, 2: 4, 3: 8}
@@ -31,7 +31,6 @@ BANK_LLRS = CCES_PER_BANK * CCE_LLRS
 LLRS_PER_BEAT = 8
 BANK_BEATS = BANK_LLRS // LLRS_PER_BEAT
 PBCH_A, PBCH_E, PBCH_N, PBCH_CCES = 32, 864, 512, 8
-UCI_A_MIN, UCI_A_MAX, UCI_E_MAX = 12, 1706, 8192
 
 # Attempt statuses that are final as soon as preparation finds them
 PREPARE_FINAL = (ATT["MALFORMED"], ATT["ALL_ZERO"], ATT["ERASED"])
@@ -60,10 +59,6 @@ def pack_bits(bits, size=HIT_PAYLOAD_BYTES):
 
 def unpack_bits(raw, count):
     return np.array([(raw[i >> 3] >> (i & 7)) & 1 for i in range(count)], dtype=np.int64)
-
-
-def is_power_of_two_in(value, low, high):
-    return low <= value <= high and value & (value - 1) == 0
 
 
 # DESCRIPTORS AND CANDIDATES
@@ -213,13 +208,6 @@ def parse_descriptor(raw):
     return d
 
 
-def uci_sizes(a):
-    """K and n_PC of the UCI job-level checks."""
-    if a <= 19:
-        return a + 6, 3
-    return a + 11, 0
-
-
 def job_check(d, ring):
     """Job status of the job-level checks (JOB_OK when they pass). ring is 0 high, 1 low."""
     mode = d["mode"]
@@ -235,17 +223,8 @@ def job_check(d, ring):
     elif mode == MODE_CODE_PBCH:
         if d["first_cce"] > 120 or d["l_max"] not in (4, 8, 64) or d["n_id_cell"] > 1007:
             return JOB_MALFORMED
-    else:
-        a, e, n = d["a"], d["e"], d["n"]
-        if not UCI_A_MIN <= a <= UCI_A_MAX:
-            return JOB_MALFORMED
-        if a >= 1013 or (a >= 360 and e >= 1088):
-            return JOB_UNSUPPORTED
-        k, n_pc = uci_sizes(a)
-        if e < k + n_pc or e > UCI_E_MAX:
-            return JOB_MALFORMED
-        if n != 0 and (not is_power_of_two_in(n, 32, 1024) or n < k + n_pc):
-            return JOB_MALFORMED
+    elif not uci_fields_legal(d["a"], d["e"], d["n"]):
+        return JOB_MALFORMED
     return JOB_OK
 
 
@@ -442,6 +421,8 @@ class Result:
     e: int = 0
     n: int = 0
     cycles: int = 0
+    blocks: int = 0
+    k: int = 0
 
     @property
     def hits(self):
@@ -465,6 +446,8 @@ class Result:
         _put(raw, 20, 4, self.cycles)
         _put(raw, 24, 2, self.e)
         _put(raw, 26, 2, self.n)
+        raw[28] = self.blocks
+        _put(raw, 30, 2, self.k)
         body = b"".join(att.pack() for att in self.attempts)
         for index in hits:
             att = self.attempts[index]
@@ -499,7 +482,7 @@ def unpack_result(raw):
     raw = bytes(raw)
     out = {"tag": _u(raw, 0, 4), "status": raw[4], "mode": raw[5], "attempts": raw[6], "hits": raw[7],
            "count": list(raw[8:19]), "cycles": _u(raw, 20, 4), "e": _u(raw, 24, 2), "n": _u(raw, 26, 2),
-           "reserved": raw[19] | _u(raw, 28, 4) << 8}
+           "blocks": raw[28], "k": _u(raw, 30, 2), "reserved": raw[19] | raw[29] << 8}
     records = []
     for i in range(raw[6]):
         r = raw[HEADER_BYTES + ATTEMPT_BYTES * i:HEADER_BYTES + ATTEMPT_BYTES * (i + 1)]
@@ -535,7 +518,7 @@ def compare_result(expected, got):
     masked_got = bytes(g & m for g, m in zip(got, mask))
     exp_view, got_view = unpack_result(masked_want), unpack_result(masked_got)
     diffs = [f"byte offsets {bad[:12]}{' ...' if len(bad) > 12 else ''}"]
-    for key in ("tag", "status", "mode", "attempts", "hits", "count", "e", "n", "reserved"):
+    for key in ("tag", "status", "mode", "attempts", "hits", "count", "e", "n", "blocks", "k", "reserved"):
         if exp_view[key] != got_view[key]:
             diffs.append(f"header {key}: expected {exp_view[key]} got {got_view[key]}")
     for i, (x, y) in enumerate(zip(exp_view["records"], got_view["records"])):
@@ -799,9 +782,10 @@ def uci_job(raw_desc, payload_bytes):
     status = job_check(d, 1)
     if status != JOB_OK:
         return Result(tag=d["tag"], status=status, mode=d["mode"]), None
-    payload = unpack_bits(payload_bytes, d["a"])
-    code, bits = encode_uci(payload, d["e"], n=d["n"] or None)
-    return Result(tag=d["tag"], status=JOB_OK, mode=d["mode"], e=d["e"], n=code.n), bits
+    layout = uci_layout(d["a"], d["e"], d["n"])
+    _, bits = encode_uci(unpack_bits(payload_bytes, d["a"]), d["e"], n=d["n"] or None)
+    return Result(tag=d["tag"], status=JOB_OK, mode=d["mode"], e=layout.e, n=layout.n, blocks=layout.blocks,
+                  k=layout.k), bits
 
 
 def uci_beats(bits):
