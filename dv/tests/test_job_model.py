@@ -173,6 +173,89 @@ def test_job_level_checks():
     assert empty.status == J.JOB_OK and empty.pack()[6] == 0
 
 
+def uci_check(a, e, n=0):
+    return J.job_check(J.parse_descriptor(UciJob(1, np.zeros(a, dtype=np.int64), e, n).pack()), 1)
+
+
+@pytest.mark.parametrize("a,e,blocks", [(359, 1087, 1), (359, 1088, 1), (360, 1087, 1), (360, 1088, 2), (1012, 1087, 1),
+                                        (1012, 1088, 2), (1013, 1087, 2), (1013, 1036, 2), (1706, 8192, 2),
+                                        (12, 8192, 1), (359, 8192, 1)])
+def test_uci_block_count_at_the_thresholds(a, e, blocks):
+    layout = J.uci_layout(a, e)
+    assert layout.blocks == blocks
+    if blocks == 2:
+        assert (layout.k, layout.e) == ((a + 1) // 2 + 11, e // 2)
+    else:
+        assert (layout.k, layout.e) == (a + 6 if a <= 19 else a + 11, e)
+    assert uci_check(a, e) == J.JOB_OK
+
+
+@pytest.mark.parametrize("a,e,n,status", [
+    (1013, 1035, 0, J.JOB_MALFORMED),  # E = 2 K_r - 1
+    (1013, 1036, 0, J.JOB_OK),
+    (1706, 1727, 0, J.JOB_MALFORMED),
+    (1706, 1728, 0, J.JOB_OK),
+    (1013, 10, 0, J.JOB_MALFORMED),
+    (1013, 8193, 0, J.JOB_MALFORMED),
+    (1013, 8192, 0, J.JOB_OK),
+    (1013, 2048, 512, J.JOB_MALFORMED),  # N below K_r = 518
+    (1013, 2048, 1024, J.JOB_OK),
+    (360, 1088, 128, J.JOB_MALFORMED),
+    (360, 1088, 256, J.JOB_OK),  # below K + n_PC of one block, but not below K_r
+    (360, 1087, 256, J.JOB_MALFORMED),
+    (360, 1088, 384, J.JOB_MALFORMED),
+    (360, 1088, 2048, J.JOB_MALFORMED),
+    (1707, 8192, 0, J.JOB_MALFORMED),
+    (359, 8193, 0, J.JOB_MALFORMED),
+])
+def test_uci_two_block_checks(a, e, n, status):
+    assert uci_check(a, e, n) == status
+
+
+def test_former_unsupported_code_is_gone():
+    assert not hasattr(J, "JOB_UNSUPPORTED")
+    assert (J.JOB_OK, J.JOB_MALFORMED, J.JOB_STALE_SLOT, J.JOB_AXI_ERROR, J.JOB_ABORTED) == (0, 1, 2, 3, 4)
+
+
+@pytest.mark.parametrize("a,e,n,header", [(361, 1091, 0, (545, 512, 2, 192)), (1706, 8192, 0, (4096, 1024, 2, 864)),
+                                          (360, 1088, 256, (544, 256, 2, 191)), (40, 200, 0, (200, 256, 1, 51)),
+                                          (12, 21, 0, (21, 32, 1, 18)), (1013, 1035, 0, (0, 0, 0, 0))])
+def test_uci_result_header_fields(a, e, n, header):
+    payload = random_payload(np.random.default_rng(a), a)
+    job = UciJob(7, payload, e, n)
+    result, bits = J.uci_job(job.pack(), job.pack_payload())
+    raw = result.pack()
+    assert len(raw) == J.HEADER_BYTES
+    e_field, n_field, blocks, k = header
+    assert int.from_bytes(raw[24:26], "little") == e_field and int.from_bytes(raw[26:28], "little") == n_field
+    assert raw[28] == blocks and raw[29] == 0 and int.from_bytes(raw[30:32], "little") == k
+    view = J.unpack_result(raw)
+    assert (view["e"], view["n"], view["blocks"], view["k"], view["reserved"]) == (*header, 0)
+    if blocks == 0:
+        assert result.status == J.JOB_MALFORMED and bits is None
+        return
+    assert result.status == J.JOB_OK and len(bits) == e
+    assert np.array_equal(bits, J.encode_uci(payload, e, n or None)[1])
+    for offset in (28, 30, 31):
+        corrupted = bytearray(raw)
+        corrupted[offset] ^= 1
+        assert J.compare_result(result, bytes(corrupted)), offset
+
+
+def test_two_block_uci_packet_beats():
+    payload = random_payload(np.random.default_rng(9), 361)
+    job = UciJob(3, payload, 1091)
+    _, bits = J.uci_job(job.pack(), job.pack_payload())
+    _, block0 = J.encode_uci(np.concatenate([[0], payload[:180]]), 545)
+    _, block1 = J.encode_uci(payload[180:], 545)
+    beats = J.uci_beats(bits)
+    assert len(beats) == 35 and beats[-1][1] == 0x1 and beats[-1][0] >> 3 == 0
+    data, _ = beats[17]
+    assert data & 1 == block0[544]
+    assert [(data >> j) & 1 for j in range(1, 32)] == list(block1[:31])
+    assert (beats[-1][0] >> 2) & 1 == 0  # f_1090, the pad bit of odd E
+
+
 @pytest.mark.parametrize("l_max", [4, 8, 64])
 def test_pbch_job_round_trip_through_py3gpp(l_max):
     rng = np.random.default_rng(l_max)

@@ -30,7 +30,9 @@ def test_frozen_set_matches_py3gpp_without_rate_matching(k, n):
 
 @pytest.mark.parametrize("e,k,n_max,expected", [(864, 56, 9, 512), (216, 64, 9, 256), (108, 36, 9, 128),
                                                  (1728, 164, 9, 512), (8192, 1000, 10, 1024), (54, 30, 9, 64),
-                                                 (40, 25, 9, 64), (32, 25, 9, 32), (150, 60, 9, 256), (300, 30, 9, 256)])
+                                                 (40, 25, 9, 64), (32, 25, 9, 32), (150, 60, 9, 256), (300, 30, 9, 256),
+                                                 (545, 192, 10, 512), (544, 191, 10, 512), (518, 518, 10, 1024),
+                                                 (4096, 864, 10, 1024), (750, 361, 10, 1024)])
 def test_code_length_selection(e, k, n_max, expected):
     assert km.select_log2_n(e, k, n_max) == expected.bit_length() - 1
 
@@ -155,6 +157,122 @@ def test_channel_interleaver_triangle():
     assert list(km.channel_interleave(np.arange(5))) == [0, 3, 1, 4, 2]
     out = km.channel_interleave(np.arange(1000))
     assert sorted(out) == list(range(1000))
+
+
+# TWO UCI CODE BLOCKS
+
+def triangle_interleave(bits):
+    """38.212 clause 5.4.1.3 as written, NULL entries as None."""
+    length = len(bits)
+    t = 0
+    while t * (t + 1) // 2 < length:
+        t += 1
+    v = [[None] * t for _ in range(t)]
+    k = 0
+    for i in range(t):
+        for j in range(t - i):
+            if k < length:
+                v[i][j] = bits[k]
+            k += 1
+    out = []
+    for j in range(t):
+        for i in range(t - j):
+            if v[i][j] is not None:
+                out.append(v[i][j])
+    return np.array(out, dtype=np.int64)
+
+
+def peer_blocks(payload):
+    padded = list(payload) if len(payload) % 2 == 0 else [0] + list(payload)
+    half = len(padded) // 2
+    return [np.array(padded[:half], dtype=np.int64), np.array(padded[half:], dtype=np.int64)]
+
+
+def peer_block_bits(block, frozen, n, e):
+    """CRC-11, polar code and rate matching by py3gpp on the model's frozen set, then the channel interleaver."""
+    c = py3gpp.nrCRCEncode(block, "11")[:, 0].astype(np.int64)
+    k = len(c)
+    u = np.zeros(n, dtype=np.int64)
+    u[~frozen] = c
+    x = py3gpp.nrPolarEncode(u, n, nmax=n.bit_length() - 1)  # K = N, so u goes in as it is
+    if e >= n:
+        y = py3gpp.nrRateMatchPolar(x, k, e)
+    else:
+        full = py3gpp.nrRateMatchPolar(x, k, n)
+        y = full[n - e:] if 16 * k <= 7 * e else full[:e]
+    return c, triangle_interleave(y)
+
+
+TWO_BLOCK_CASES = [(360, 1088, 0), (361, 1088, 0), (360, 1090, 0), (361, 1090, 0), (361, 1091, 0), (1013, 1036, 0),
+                   (1013, 1037, 0), (1013, 8192, 0), (1706, 8192, 0), (1706, 1728, 0), (360, 2200, 512),
+                   (1013, 2100, 1024), (360, 1088, 1024), (360, 1088, 256), (700, 1501, 0), (1013, 2048, 0)]
+
+
+@pytest.mark.parametrize("a,e,n", TWO_BLOCK_CASES)
+def test_two_uci_blocks_match_py3gpp_per_block(a, e, n):
+    payload = np.random.default_rng(a * 10000 + e).integers(0, 2, a)
+    code, packet = km.encode_uci(payload, e, n or None)
+    blocks = peer_blocks(payload)
+    k_r, e_r = len(blocks[0]) + 11, e // 2
+    n_r = n or 1 << km.select_log2_n(e_r, k_r, 10)
+    assert (code.k, code.e, code.n) == (k_r, e_r, n_r)
+    assert tuple(km.uci_layout(a, e, n)) == (2, k_r, e_r, n_r, 0)
+    assert (~code.frozen).sum() == k_r and not code.pc.any()
+    if e_r >= n_r:
+        _, info_pos = generate_5g_ranking(k_r, n_r)
+        assert np.array_equal(np.flatnonzero(~code.frozen), np.sort(info_pos))
+
+    assert len(packet) == e
+    if e % 2:
+        assert packet[-1] == 0
+    for r, block in enumerate(blocks):
+        c, want = peer_block_bits(block, code.frozen, n_r, e_r)
+        assert np.array_equal(km.uci_crc_attach(block), c), f"block {r} CRC"
+        assert np.array_equal(packet[r * e_r:(r + 1) * e_r], want), f"block {r} coded bits"
+
+
+SINGLE_BLOCK_HALVES = [case for case in TWO_BLOCK_CASES if (case[0] + 1) // 2 < 360 or case[1] // 2 < 1088]
+
+
+@pytest.mark.parametrize("a,e,n", SINGLE_BLOCK_HALVES)
+def test_two_block_packet_halves_are_single_block_packets(a, e, n):
+    payload = np.random.default_rng(a + e).integers(0, 2, a)
+    _, packet = km.encode_uci(payload, e, n or None)
+    e_r = e // 2
+    for r, block in enumerate(peer_blocks(payload)):
+        assert km.uci_layout(len(block), e_r, n).blocks == 1
+        code, single = km.encode_uci(block, e_r, n or None)
+        assert code.k == len(block) + 11
+        assert np.array_equal(packet[r * e_r:(r + 1) * e_r], single), f"block {r}"
+    assert np.array_equal(packet[2 * e_r:], np.zeros(e % 2, dtype=np.int64))
+
+
+def test_two_block_filler_and_offsets():
+    payload = np.arange(361) % 2 ^ 1  # a_0 = 1, so a filler in the wrong place shows
+    first, second = km.uci_code_blocks(payload)
+    assert len(first) == len(second) == 181
+    assert first[0] == 0 and np.array_equal(first[1:], payload[:180]) and np.array_equal(second, payload[180:])
+    even = np.random.default_rng(4).integers(0, 2, 1706)
+    first, second = km.uci_code_blocks(even)
+    assert np.array_equal(first, even[:853]) and np.array_equal(second, even[853:])
+
+    # the filler is a 0 ahead of a_0 in the coded bits too
+    _, packet = km.encode_uci(payload, 1091)
+    _, block0 = km.encode_uci(np.concatenate([[0], payload[:180]]), 545)
+    _, block1 = km.encode_uci(payload[180:], 545)
+    assert np.array_equal(packet, np.concatenate([block0, block1, [0]]))
+    _, shifted = km.encode_uci(np.concatenate([payload[:180], [0]]), 545)
+    assert not np.array_equal(block0, shifted)
+
+
+def test_two_block_sizes_outside_the_checks_raise():
+    zeros = np.zeros
+    for a, e, n in ((1013, 1035, None), (1706, 1727, None), (1013, 8193, None), (1013, 2048, 512), (360, 1088, 128),
+                    (360, 1088, 768), (360, 1088, 2048), (1707, 8192, None), (11, 100, None)):
+        with pytest.raises(ValueError):
+            km.encode_uci(zeros(a, dtype=np.int64), e, n)
+    for a, e, n in ((1013, 1036, None), (1706, 1728, None), (1013, 2048, 1024), (360, 1088, 256)):
+        assert len(km.encode_uci(zeros(a, dtype=np.int64), e, n)[1]) == e
 
 
 # SCRAMBLING
