@@ -231,6 +231,26 @@ def test_two_uci_blocks_match_py3gpp_per_block(a, e, n):
         assert np.array_equal(packet[r * e_r:(r + 1) * e_r], want), f"block {r} coded bits"
 
 
+def test_random_two_block_sizes_match_py3gpp():
+    rng = np.random.default_rng(RNG_SEED + 7)
+    checked = 0
+    while checked < 24:
+        a = int(rng.integers(360, 1707))
+        k_r = (a + 1) // 2 + 11
+        e = int(rng.integers(2 * k_r, 8193))
+        n = int(rng.choice([0, 256, 512, 1024]))
+        if km.uci_layout(a, e).blocks != 2 or (n and n < k_r):
+            continue
+        payload = rng.integers(0, 2, a)
+        code, packet = km.encode_uci(payload, e, n or None)
+        e_r = e // 2
+        for r, block in enumerate(peer_blocks(payload)):
+            _, want = peer_block_bits(block, code.frozen, code.n, e_r)
+            assert np.array_equal(packet[r * e_r:(r + 1) * e_r], want), f"A={a} E={e} N={n} block {r}"
+        assert len(packet) == e and packet[2 * e_r:].sum() == 0
+        checked += 1
+
+
 SINGLE_BLOCK_HALVES = [case for case in TWO_BLOCK_CASES if (case[0] + 1) // 2 < 360 or case[1] // 2 < 1088]
 
 
