@@ -1535,7 +1535,7 @@ size, and their coded bits are concatenated as in clauses 5.2.1, 6.3.1.2.1 and
 
 For example, A = 361 and E = 1,091 give A' = 362, a filler 0 ahead of a_0,
 block 0 carrying the filler and a_0 to a_179, block 1 carrying a_180 to
-a_360, K_r = 192, E_r = 545, N = 512 with puncturing, and a packet of 1,091
+a_360, K_r = 192, E_r = 545, N = 512 with repetition, and a packet of 1,091
 bits whose last bit is 0. Beat 17 of the packet carries f^0_544 in bit 0 and
 f^1_0 to f^1_30 in bits 1 to 31.
 
