@@ -40,15 +40,14 @@
 #define KAL_ATTEMPT_CYCLES_MAX   0x0B4u
 #define KAL_JOB_CYCLES_LAST      0x0B8u
 #define KAL_DROPPED_BEATS        0x0BCu
-#define KAL_ERR_COUNT_FETCH        0x0C0u
-#define KAL_ERR_COUNT_AXI          0x0C4u
-#define KAL_ERR_COUNT_RESULT       0x0C8u
-#define KAL_ERR_COUNT_OVERFLOW     0x0CCu
-#define KAL_ERR_COUNT_WATCHDOG     0x0D0u
-#define KAL_ERR_COUNT_MALFORMED    0x0D4u
-#define KAL_ERR_COUNT_STALE_SLOT   0x0D8u
-#define KAL_ERR_COUNT_DEADLINE     0x0DCu
-#define KAL_ERR_COUNT_UNSUPPORTED  0x0E0u
+#define KAL_ERR_COUNT_FETCH      0x0C0u
+#define KAL_ERR_COUNT_AXI        0x0C4u
+#define KAL_ERR_COUNT_RESULT     0x0C8u
+#define KAL_ERR_COUNT_OVERFLOW   0x0CCu
+#define KAL_ERR_COUNT_WATCHDOG   0x0D0u
+#define KAL_ERR_COUNT_MALFORMED  0x0D4u
+#define KAL_ERR_COUNT_STALE_SLOT 0x0D8u
+#define KAL_ERR_COUNT_DEADLINE   0x0DCu
 
 /* Ring r: 0 high, 1 low */
 #define KAL_RING_STRIDE          0x020u
@@ -103,9 +102,8 @@
 #define KAL_IRQ_MALFORMED        (1u << 7)
 #define KAL_IRQ_STALE_SLOT       (1u << 8)
 #define KAL_IRQ_DEADLINE         (1u << 9)
-#define KAL_IRQ_UNSUPPORTED      (1u << 10)
 #define KAL_IRQ_ABORT_DONE       (1u << 11)
-#define KAL_IRQ_ALL              0x00000FFFu
+#define KAL_IRQ_ALL              0x00000BFFu
 
 #define KAL_TICKS_MASK           0x0000000Fu
 #define KAL_METRIC_THR_MASK      0x0000FFFFu
@@ -154,7 +152,6 @@
 #define KAL_JOB_STALE_SLOT       2u
 #define KAL_JOB_AXI_ERROR        3u
 #define KAL_JOB_ABORTED          4u
-#define KAL_JOB_UNSUPPORTED      5u
 
 #define KAL_ATT_HIT              0u
 #define KAL_ATT_DUPLICATE        1u
@@ -253,7 +250,9 @@ struct kal_result_header {
   uint32_t cycles;
   uint16_t e;
   uint16_t n;
-  uint8_t reserved1[4];
+  uint8_t blocks;
+  uint8_t reserved1;
+  uint16_t k;
 };
 
 struct kal_attempt {
@@ -306,6 +305,8 @@ static_assert(sizeof(struct kal_result_header) == KAL_RESULT_HEADER_BYTES, "resu
 static_assert(offsetof(struct kal_result_header, count) == 8, "result COUNT");
 static_assert(offsetof(struct kal_result_header, cycles) == 20, "result CYCLES");
 static_assert(offsetof(struct kal_result_header, e) == 24, "result E");
+static_assert(offsetof(struct kal_result_header, blocks) == 28, "result BLOCKS");
+static_assert(offsetof(struct kal_result_header, k) == 30, "result K");
 static_assert(sizeof(struct kal_attempt) == KAL_ATTEMPT_BYTES, "attempt record size");
 static_assert(offsetof(struct kal_attempt, metric) == 4, "attempt METRIC");
 static_assert(offsetof(struct kal_attempt, cycles) == 12, "attempt CYCLES");

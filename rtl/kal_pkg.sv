@@ -120,12 +120,11 @@ package kal_pkg;
   } att_status_e;
 
   typedef enum logic [2:0] {
-    JOB_OK          = 3'd0,
-    JOB_MALFORMED   = 3'd1,
-    JOB_STALE_SLOT  = 3'd2,
-    JOB_AXI_ERROR   = 3'd3,
-    JOB_ABORTED     = 3'd4,
-    JOB_UNSUPPORTED = 3'd5
+    JOB_OK         = 3'd0,
+    JOB_MALFORMED  = 3'd1,
+    JOB_STALE_SLOT = 3'd2,
+    JOB_AXI_ERROR  = 3'd3,
+    JOB_ABORTED    = 3'd4
   } job_status_e;
 
   // DECODE JOB

@@ -274,7 +274,6 @@ module kal_regs
     irq_set[IRQ_MALFORMED_BIT] = i_job_retire && i_job_status == JOB_MALFORMED;
     irq_set[IRQ_STALE_SLOT_BIT] = i_job_retire && i_job_status == JOB_STALE_SLOT;
     irq_set[IRQ_DEADLINE_BIT] = i_job_retire && i_job_deadline;
-    irq_set[IRQ_UNSUPPORTED_BIT] = i_job_retire && i_job_status == JOB_UNSUPPORTED;
     irq_set[IRQ_ABORT_DONE_BIT] = abort_done;
   end
 
@@ -285,11 +284,11 @@ module kal_regs
     if (wr_en && wr_addr == REG_IRQ_STATUS) begin
       w1c_bits = IRQ_CAUSES'(w_data_r & wr_bit_mask);
     end
-    irq_status_nxt = (irq_status_r & ~w1c_bits) | irq_set;
+    irq_status_nxt = ((irq_status_r & ~w1c_bits) | irq_set) & IRQ_ALL;
 
     irq_enable_nxt = irq_enable_r;
     if (wr_en && wr_addr == REG_IRQ_ENABLE) begin
-      irq_enable_nxt = wr_word[IRQ_CAUSES-1:0];
+      irq_enable_nxt = wr_word[IRQ_CAUSES-1:0] & IRQ_ALL;
     end
   end
 
@@ -603,7 +602,6 @@ module kal_regs
       REG_ERR_COUNT_MALFORMED: rd_word = REG_DATA_W'(err_count_r[5]);
       REG_ERR_COUNT_STALE_SLOT: rd_word = REG_DATA_W'(err_count_r[6]);
       REG_ERR_COUNT_DEADLINE: rd_word = REG_DATA_W'(err_count_r[7]);
-      REG_ERR_COUNT_UNSUPPORTED: rd_word = REG_DATA_W'(err_count_r[8]);
       default: rd_word = '0;
     endcase
   end

@@ -68,7 +68,6 @@ package kal_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_ERR_COUNT_MALFORMED = 12'h0D4;
   localparam logic [REG_ADDR_W-1:0] REG_ERR_COUNT_STALE_SLOT = 12'h0D8;
   localparam logic [REG_ADDR_W-1:0] REG_ERR_COUNT_DEADLINE = 12'h0DC;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_COUNT_UNSUPPORTED = 12'h0E0;
   localparam logic [REG_ADDR_W-1:0] RING_STRIDE = 12'h020;
 
   // FIELDS
@@ -111,13 +110,13 @@ package kal_regs_pkg;
   localparam int unsigned IRQ_MALFORMED_BIT = 7;
   localparam int unsigned IRQ_STALE_SLOT_BIT = 8;
   localparam int unsigned IRQ_DEADLINE_BIT = 9;
-  localparam int unsigned IRQ_UNSUPPORTED_BIT = 10;
   localparam int unsigned IRQ_ABORT_DONE_BIT = 11;
   localparam int unsigned IRQ_CAUSES = 12;
+  localparam logic [IRQ_CAUSES-1:0] IRQ_ALL = 12'hBFF;  // bit 10 is reserved
 
-  // Causes FETCH_ERROR to UNSUPPORTED have counters, in bit order
+  // Causes FETCH_ERROR to DEADLINE have counters, in bit order
   localparam int unsigned ERR_FIRST_CAUSE = IRQ_FETCH_ERROR_BIT;
-  localparam int unsigned ERR_COUNTERS = IRQ_UNSUPPORTED_BIT - IRQ_FETCH_ERROR_BIT + 1;
+  localparam int unsigned ERR_COUNTERS = IRQ_DEADLINE_BIT - IRQ_FETCH_ERROR_BIT + 1;
 
   // RESET AND RANGES
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4B41_4C4D;

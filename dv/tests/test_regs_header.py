@@ -24,14 +24,14 @@ REGISTER_MASKS = {
     "ADDR_HI_MASK": lambda p: (1 << p["ADDR_HI_W"]) - 1,
     "ERR_COUNT_MASK": lambda p: (1 << p["ERR_COUNT_W"]) - 1,
     "CYCLES16_MASK": lambda p: (1 << p["ATT_CYCLES_W"]) - 1,
-    "IRQ_ALL": lambda p: (1 << p["IRQ_CAUSES"]) - 1,
+    "IRQ_ALL": lambda p: p["IRQ_ALL"],
 }
 RESET_AND_RANGES = ["ID_VALUE", "VERSION_VALUE", "DEADLINE_TICKS_RESET", "WAIT_TICKS_RESET", "METRIC_THR_RESET",
                     "ERASE_THR_RESET", "NORM_TARGET_RESET", "SHADOW_MARGIN_RESET", "RING_SIZE_RESET", "RING_SIZE_MIN",
                     "RING_SIZE_MAX", "TICKS_MIN", "TICKS_MAX", "NORM_TARGET_MIN", "NORM_TARGET_MAX"]
 COUNTER_CAUSES = {"FETCH": "FETCH_ERROR", "AXI": "AXI_ERROR", "RESULT": "RESULT_ERROR", "OVERFLOW": "OVERFLOW",
                   "WATCHDOG": "WATCHDOG", "MALFORMED": "MALFORMED", "STALE_SLOT": "STALE_SLOT",
-                  "DEADLINE": "DEADLINE", "UNSUPPORTED": "UNSUPPORTED"}
+                  "DEADLINE": "DEADLINE"}
 
 
 # PARSERS
@@ -98,6 +98,30 @@ def parse_interface_offsets(path):
     return {name: int(offset, 16) for offset, name in rows}
 
 
+def parse_list_table(path, title):
+    """Body rows of a list-table of the specification, each a list of its cells with their lines joined."""
+    lines = path.read_text().splitlines()
+    start = next(i for i, line in enumerate(lines) if line.strip() == f".. list-table:: {title}")
+    rows = []
+    for line in lines[start + 1:]:
+        if line and not line[0].isspace():
+            break
+        text = line.strip()
+        if text.startswith("* -"):
+            rows.append([text[3:].strip()])
+        elif text.startswith("-") and rows:
+            rows[-1].append(text[1:].strip())
+        elif text and rows:
+            rows[-1][-1] = f"{rows[-1][-1]} {text}"
+    return rows[1:]
+
+
+def parse_struct(path, name):
+    """Member names of a struct of the header, in order."""
+    body = re.search(rf"struct {name} \{{(.*?)\n\}};", path.read_text(), re.S).group(1)
+    return re.findall(r"^\s*\w+\s+(\w+)(?:\[[^\]]*\])?;", body, re.M)
+
+
 @pytest.fixture(scope="module")
 def maps():
     pkg = parse_sv_package(PKG)
@@ -137,7 +161,7 @@ def test_offsets_match_specification(maps):
 def test_fields_match(maps):
     _, regs, header, _ = maps
     bits = {name[:-4]: value for name, value in regs.items() if name.endswith("_BIT")}
-    assert len(bits) >= 22
+    assert len(bits) >= 21
     for name, position in bits.items():
         assert header[f"KAL_{name}"] == 1 << position, f"{name}: header {header[f'KAL_{name}']:#x}, bit {position}"
 
@@ -164,6 +188,94 @@ def test_counters_follow_causes(maps):
     assert regs["ERR_COUNTERS"] == len(COUNTER_CAUSES)
 
 
+def test_causes_match_specification(maps):
+    _, regs, header, sections = maps
+    rows = parse_list_table(INTERFACE, "Interrupt causes")
+    assert [int(row[0]) for row in rows] == list(range(regs["IRQ_CAUSES"]))
+    named = {row[1]: int(row[0]) for row in rows if row[1]}
+    reserved = [int(row[0]) for row in rows if not row[1]]
+    assert len(named) >= 11 and reserved, "the cause table has no reserved bit to check"
+    for name, bit in named.items():
+        assert regs[f"IRQ_{name}_BIT"] == bit, f"{name}: RTL bit {regs[f'IRQ_{name}_BIT']}, specification {bit}"
+        assert header[f"KAL_IRQ_{name}"] == 1 << bit, f"{name}: header {header[f'KAL_IRQ_{name}']:#x}, bit {bit}"
+    header_causes = {n[8:] for n in header if n.startswith("KAL_IRQ_") and n != "KAL_IRQ_ALL" and
+                     sections[n] == "FIELDS"}
+    rtl_causes = {n[4:-4] for n in regs if n.startswith("IRQ_") and n.endswith("_BIT")}
+    assert header_causes == set(named), header_causes ^ set(named)
+    assert rtl_causes == set(named), rtl_causes ^ set(named)
+    cause_mask = sum(1 << bit for bit in named.values())
+    assert header["KAL_IRQ_ALL"] == cause_mask, f"header IRQ_ALL {header['KAL_IRQ_ALL']:#x}, causes {cause_mask:#x}"
+    assert regs["IRQ_ALL"] == cause_mask, f"RTL IRQ_ALL {regs['IRQ_ALL']:#x}, causes {cause_mask:#x}"
+
+    counters = {row[1]: int(row[2], 16) for row in rows if row[2]}
+    assert all(name in named for name in counters)
+    counter_names = {cause: counter for counter, cause in COUNTER_CAUSES.items()}
+    assert set(counters) == set(counter_names), set(counters) ^ set(counter_names)
+    for cause, offset in counters.items():
+        name = f"ERR_COUNT_{counter_names[cause]}"
+        assert header[f"KAL_{name}"] == offset, f"{name}: header {header[f'KAL_{name}']:#x}, specification {offset:#x}"
+        assert regs[f"REG_{name}"] == offset, f"{name}: RTL {regs[f'REG_{name}']:#x}, specification {offset:#x}"
+    header_offsets = {value for n, value in header.items() if sections[n] == "REGISTER OFFSETS"}
+    rtl_offsets = {value for n, value in regs.items() if n.startswith("REG_") and n not in
+                   ("REG_ADDR_W", "REG_DATA_W", "REG_STRB_W")}
+    for bit in reserved:
+        offset = header["KAL_ERR_COUNT_FETCH"] + 4 * (bit - 2)
+        if bit >= 2:
+            assert offset not in header_offsets, f"reserved bit {bit}: header names offset {offset:#x}"
+            assert offset not in rtl_offsets, f"reserved bit {bit}: RTL names offset {offset:#x}"
+
+
+def test_status_codes_match_specification(maps):
+    pkg, _, header, sections = maps
+    for title, enum, prefix in (("Job status", "job_status_e", "JOB_"), ("Attempt status", "att_status_e", "ATT_")):
+        rows = parse_list_table(INTERFACE, title)
+        named = {f"{prefix}{row[1]}": int(row[0]) for row in rows if row[1]}
+        assert len(named) >= 5, title
+        assert pkg[f"enum:{enum}"] == named, f"{title}: RTL {pkg[f'enum:{enum}']}, specification {named}"
+        codes = {n[4:]: value for n, value in header.items() if sections[n] == "MODES AND STATUS CODES" and
+                 n.startswith(f"KAL_{prefix}") and n != "KAL_ATT_STATUS_COUNT"}
+        assert codes == named, f"{title}: header {codes}, specification {named}"
+        for row in rows:
+            if not row[1]:
+                assert int(row[0]) not in codes.values(), f"{title}: reserved code {row[0]} is named in the header"
+    assert header["KAL_ATT_STATUS_COUNT"] == len(parse_list_table(INTERFACE, "Attempt status"))
+
+
+def test_result_header_matches_specification(tmp_path):
+    compiler = shutil.which("cc") or shutil.which("gcc")
+    assert compiler, "no C compiler to lay out the header's result header"
+    members = parse_struct(HEADER, "kal_result_header")
+    lines = "".join(f'  printf("{m} %zu %zu\\n", offsetof(struct kal_result_header, {m}), '
+                    f'sizeof(((struct kal_result_header *)0)->{m}));\n' for m in members)
+    source = tmp_path / "layout.c"
+    source.write_text('#include <stdio.h>\n#include "kal_regs.h"\nint main(void) {\n' + lines +
+                      '  printf("size %zu 0\\n", sizeof(struct kal_result_header));\n  return 0;\n}\n')
+    subprocess.run([compiler, "-std=c11", "-Wall", "-Werror", f"-I{HEADER.parent}", str(source), "-o",
+                    str(tmp_path / "layout")], check=True)
+    output = subprocess.run([str(tmp_path / "layout")], capture_output=True, text=True, check=True).stdout
+    layout = {name: (int(offset), int(size)) for name, offset, size in (line.split() for line in output.splitlines())}
+
+    rows = parse_list_table(INTERFACE, "Result header")
+    specified = [None] * sum(int(row[1]) for row in rows)
+    for offset, size, field, _ in rows:
+        for byte in range(int(offset), int(offset) + int(size)):
+            assert specified[byte] is None, f"byte {byte} is in two fields of the specification"
+            specified[byte] = re.sub(r"\[.*\]", "", field).lower() or None
+    assert len(specified) == 32
+    assert {"blocks", "k", "e", "n"} <= set(specified)
+    assert layout.pop("size")[0] == len(specified)
+    placed = [None] * len(specified)
+    for name, (offset, size) in layout.items():
+        for byte in range(offset, offset + size):
+            placed[byte] = name
+    for byte, (want, got) in enumerate(zip(specified, placed)):
+        if want:
+            assert got == want, f"byte {byte}: header member {got}, specification field {want.upper()}"
+        else:
+            assert got and got.startswith("reserved"), f"byte {byte}: header member {got} in a reserved byte"
+    assert {name for name in members if not name.startswith("reserved")} == set(specified) - {None}
+
+
 def test_codes_match(maps):
     pkg, regs, header, sections = maps
     checked = 0
@@ -179,7 +291,7 @@ def test_codes_match(maps):
     for name, value in pkg["enum:bank_state_e"].items():
         assert header[f"KAL_{name}"] == value, name
         checked += 1
-    assert checked == 3 + 6 + 11 + 4
+    assert checked == 3 + 5 + 11 + 4
     assert header["KAL_CAND_MAX"] == pkg["CAND_MAX"]
     assert header["KAL_RNTI_MAX"] == pkg["RNTI_MAX"]
     assert header["KAL_SCRAMBLE_IDS"] == pkg["SCRAMBLE_IDS"]
