@@ -19,8 +19,8 @@ REGISTERS = {
     "VERSION": (0x004, RO, 0x00010000, 0, None),
     "CTRL": (0x008, CTRL, 0, 0x1, None),
     "STATUS": (0x00C, RO, 0, 0, None),
-    "IRQ_STATUS": (0x010, W1C, 0, 0xFFF, None),
-    "IRQ_ENABLE": (0x014, RW, 0, 0xFFF, None),
+    "IRQ_STATUS": (0x010, W1C, 0, 0xBFF, None),
+    "IRQ_ENABLE": (0x014, RW, 0, 0xBFF, None),
     "SLOT_TICK_COUNT": (0x018, RO, 0, 0, None),
     "DEADLINE_TICKS": (0x020, RW, 1, 0xF, (1, 15)),
     "WAIT_TICKS": (0x024, RW, 2, 0xF, (1, 15)),
@@ -51,13 +51,16 @@ REGISTERS = {
     "DROPPED_BEATS": (0x0BC, WC, 0, 0, None),
 }
 ERR_CAUSES = ["FETCH_ERROR", "AXI_ERROR", "RESULT_ERROR", "OVERFLOW", "WATCHDOG", "MALFORMED", "STALE_SLOT",
-              "DEADLINE", "UNSUPPORTED"]
+              "DEADLINE"]
 for cause_index, cause in enumerate(ERR_CAUSES):
     REGISTERS[f"ERR_COUNT_{cause}"] = (0x0C0 + 4 * cause_index, WC, 0, 0, None)
 
 IRQ_BITS = {"DONE_HIGH": 0, "DONE_LOW": 1, "FETCH_ERROR": 2, "AXI_ERROR": 3, "RESULT_ERROR": 4, "OVERFLOW": 5,
-            "WATCHDOG": 6, "MALFORMED": 7, "STALE_SLOT": 8, "DEADLINE": 9, "UNSUPPORTED": 10, "ABORT_DONE": 11}
-JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED, JOB_UNSUPPORTED = range(6)
+            "WATCHDOG": 6, "MALFORMED": 7, "STALE_SLOT": 8, "DEADLINE": 9, "ABORT_DONE": 11}
+IRQ_ALL = 0xBFF
+RESERVED_BIT = 10  # cause bit and counter of the former job status UNSUPPORTED
+RESERVED_COUNTER = 0x0E0
+JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED, JOB_RESERVED = range(6)
 BANK_READY = 2
 ERR_COUNT_MAX = 0xFFFF
 
@@ -379,7 +382,7 @@ async def regs_access_types(dut):
         expected.update(model.values)
         await check_registers(master, expected, f"pattern {pattern:#x}")
 
-    for offset in (0x01C, 0x038, 0x074, 0x0E4, 0x100, 0x7FC, 0xFFC):
+    for offset in (0x01C, 0x038, 0x074, RESERVED_COUNTER, 0x0E4, 0x100, 0x7FC, 0xFFC):
         await write(master, offset, 0xFFFFFFFF)
         assert await read(master, offset) == 0, f"unmapped {offset:#x} reads nonzero"
 
@@ -487,7 +490,7 @@ CAUSE_EVENTS = {
     "MALFORMED": (dict(i_job_retire=1, i_job_status=JOB_MALFORMED), ["DONE_HIGH", "MALFORMED"]),
     "STALE_SLOT": (dict(i_job_retire=1, i_job_status=JOB_STALE_SLOT), ["DONE_HIGH", "STALE_SLOT"]),
     "DEADLINE": (dict(i_job_retire=1, i_job_deadline=1, i_job_cycles=70000), ["DONE_HIGH", "DEADLINE"]),
-    "UNSUPPORTED": (dict(i_job_retire=1, i_job_ring=1, i_job_status=JOB_UNSUPPORTED), ["DONE_LOW", "UNSUPPORTED"]),
+    "RESERVED_STATUS": (dict(i_job_retire=1, i_job_ring=1, i_job_status=JOB_RESERVED), ["DONE_LOW"]),
 }
 
 
@@ -649,6 +652,71 @@ async def regs_same_cycle_updates(dut):
     assert await raw_read(dut, REGISTERS["METRIC_THR"][0] + 3) == 0x277, "address bits 1:0 are ignored"
 
 
+@cocotb.test()
+async def regs_reserved_cause(dut):
+    """Bit 10 of IRQ_STATUS and IRQ_ENABLE and the counter at 0x0E0 read 0, ignore writes and never set."""
+    await start(dut)
+    master = make_master(dut)
+    reserved = 1 << RESERVED_BIT
+    done_low = 1 << IRQ_BITS["DONE_LOW"]
+
+    for value in (0xFFFFFFFF, reserved, reserved | done_low):
+        await write(master, REGISTERS["IRQ_ENABLE"][0], value)
+        enable = await read(master, REGISTERS["IRQ_ENABLE"][0])
+        assert enable == value & IRQ_ALL, f"IRQ_ENABLE <- {value:#x} reads {enable:#x}"
+    await write_bytes(master, REGISTERS["IRQ_ENABLE"][0], 0xFFFFFFFF, 0b0010)
+    enable = await read(master, REGISTERS["IRQ_ENABLE"][0])
+    assert enable == 0xB00 | done_low, f"IRQ_ENABLE byte 1 write reads {enable:#x}"
+    await write(master, REGISTERS["IRQ_ENABLE"][0], reserved)
+
+    irq_rises = []
+
+    async def watch_irq():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.o_irq.value):
+                irq_rises.append(1)
+
+    watcher = cocotb.start_soon(watch_irq())
+
+    # Jobs with the reserved status on both rings, held for many cycles
+    for ring in (0, 1):
+        await FallingEdge(dut.clk)
+        undo = drive(dut, i_job_retire=1, i_job_ring=ring, i_job_status=JOB_RESERVED)
+        await ClockCycles(dut.clk, 40, rising=False)
+        undo()
+    status = await read(master, REGISTERS["IRQ_STATUS"][0])
+    assert status == (1 << IRQ_BITS["DONE_HIGH"]) | done_low, f"reserved status sets IRQ_STATUS {status:#x}"
+    await check_registers(master, counter_values({}), "after reserved-status jobs")
+    assert await read(master, RESERVED_COUNTER) == 0
+
+    # Every other cause, each error cause once, and an abort that completes
+    counts = {}
+    for inputs, bits in CAUSE_EVENTS.values():
+        await pulse(dut, **inputs)
+        for bit in bits:
+            if bit in ERR_CAUSES:
+                counts[bit] = counts.get(bit, 0) + 1
+    await write(master, REGISTERS["CTRL"][0], 0b10)
+    await pulse(dut, i_abort_done=1)
+    assert await read(master, REGISTERS["IRQ_STATUS"][0]) == IRQ_ALL
+    assert await read(master, REGISTERS["IRQ_ENABLE"][0]) == 0
+    assert await read(master, RESERVED_COUNTER) == 0
+    await check_registers(master, counter_values(counts), "every cause")
+
+    # Writes to the reserved places change nothing else
+    await write(master, REGISTERS["IRQ_STATUS"][0], reserved)
+    assert await read(master, REGISTERS["IRQ_STATUS"][0]) == IRQ_ALL, "W1C of bit 10 cleared another bit"
+    for data in (0xFFFFFFFF, 0):
+        await write(master, RESERVED_COUNTER, data)
+        assert await read(master, RESERVED_COUNTER) == 0
+        await check_registers(master, counter_values(counts), f"0x0E0 <- {data:#x}")
+    await ClockCycles(dut.clk, 2)
+    assert not irq_rises, "o_irq rose with only bit 10 written to IRQ_ENABLE"
+    watcher.cancel()
+
+
 # WRITES WITHOUT STROBES
 
 
@@ -679,7 +747,7 @@ async def regs_writes_without_strobes(dut):
               "LOW_PRODUCER": 0x5A, "IRQ_ENABLE": 0x5A5}
     for name, value in config.items():
         await put(name, value)
-    expected.update(config)
+    expected.update(config, IRQ_ENABLE=config["IRQ_ENABLE"] & IRQ_ALL)
     for _ in range(9):
         await pulse(dut, i_consumer_step=0b01)
     for _ in range(21):
@@ -711,7 +779,7 @@ async def regs_writes_without_strobes(dut):
     await pulse(dut, i_bank_done=0b01)
     expected.update(counter_values(counts))
     expected.update({
-        "IRQ_STATUS": 0xFFF,
+        "IRQ_STATUS": IRQ_ALL,
         "FETCH_ERR_INFO": (1 << 16) | 0x5A5,
         "FETCH_ERR_ADDR_LO": 0xCDEF_0040,
         "FETCH_ERR_ADDR_HI": 0xAB,
@@ -757,7 +825,7 @@ async def regs_writes_without_strobes(dut):
     await check_all("IRQ_STATUS W1C of byte 1")
 
     # One strobe bit on any byte clears a WC register, whatever the data.
-    for name, data, strb in [("ERR_COUNT_UNSUPPORTED", 0, 0b1000), ("ERR_COUNT_FETCH_ERROR", 0xFF, 0b0001),
+    for name, data, strb in [("ERR_COUNT_DEADLINE", 0, 0b1000), ("ERR_COUNT_FETCH_ERROR", 0xFF, 0b0001),
                              ("DROPPED_BEATS", 0xFFFFFFFF, 0b0010), ("ATTEMPT_CYCLES_MAX", 0x12345678, 0b0100)]:
         await put(name, data, strb)
         expected[name] = 0
