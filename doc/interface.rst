@@ -530,7 +530,7 @@ unchanged. The other fields of the same register still take their new value.
      - WC
      - 0
      - [31:0] LLR beats dropped, saturating
-   * - 0x0C0 to 0x0E0
+   * - 0x0C0 to 0x0DC
      - ERR_COUNT_*
      - WC
      - 0
