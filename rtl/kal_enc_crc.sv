@@ -1,4 +1,4 @@
-// UCI CRC attach and the aligned stream of CRC-attached bits for placement.
+// UCI CRC attach and the aligned stream of CRC-attached bits for placement, one code block at a time.
 module kal_enc_crc
   import kal_pkg::*;
   import kal_tables_pkg::*;
@@ -6,9 +6,11 @@ module kal_enc_crc
 (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      i_start,         // CRC pass over the payload
+    input  logic                      i_start,         // CRC pass over block 0, or over the only block
+    input  logic                      i_next,          // CRC pass over block 1
     input  logic                      i_abort,
     input  logic [       A_UCI_W-1:0] i_a,             // held for the whole job
+    input  logic                      i_two_blocks,    // held for the whole job
     output logic                      o_crc_done,
     input  logic                      i_stream_start,  // stream of c_0 to c_(K-1), after o_crc_done
     output logic [     PAY_IDX_W-1:0] o_pay_idx,
@@ -27,6 +29,7 @@ module kal_enc_crc
   typedef enum logic [1:0] {
     PHASE_IDLE,
     PHASE_CRC,
+    PHASE_SKIP,
     PHASE_STREAM
   } phase_e;
 
@@ -77,6 +80,10 @@ module kal_enc_crc
 
   phase_e                                      phase_r;
   logic                                        crc_long_r;
+  logic                                        filler_r;
+  logic   [           N_W-1:0]                 seg_lo_r;
+  logic   [           N_W-1:0]                 seg_hi_r;
+  logic   [    WORD_SHIFT-1:0]                 skip_r;
   logic   [           N_W-1:0]                 total_r;
   logic   [       PAY_IDX_W:0]                 words_r;
   logic   [       PAY_IDX_W:0]                 req_idx_r;
@@ -91,12 +98,21 @@ module kal_enc_crc
   logic   [    CRC_LONG_W-1:0]                 crc_r;
   logic                                        crc_done_r;
 
-  // JOB SIZES
-  logic   [           N_W-1:0]                 k_bits;
+  // CODE BLOCK SEGMENT
+  // Of two code blocks, block 0 holds the filler of an odd A and a_0 to a_(floor(A/2) - 1), and block 1 the rest.
+  logic                                        pass_start;
+  logic   [           N_W-1:0]                 half_a;
+  logic   [           N_W-1:0]                 seg_lo;
+  logic   [           N_W-1:0]                 seg_hi;
+  logic   [           N_W-1:0]                 seg_base;
   logic   [           N_W-1:0]                 stream_total;
 
-  assign k_bits = N_W'(i_a) + N_W'(i_a > A_UCI_W'(A_CRC6_MAX) ? CRC_LONG_W : CRC_SHORT_W);
-  assign stream_total = i_start ? N_W'(i_a) : k_bits;
+  assign pass_start   = i_start || i_next;
+  assign half_a       = N_W'(i_a >> 1);
+  assign seg_lo       = i_next ? half_a : '0;
+  assign seg_hi       = i_start && i_two_blocks ? half_a : N_W'(i_a);
+  assign seg_base     = seg_lo & ~N_W'(PAY_WORD_W - 1);
+  assign stream_total = seg_hi_r + N_W'(crc_long_r ? CRC_LONG_W : CRC_SHORT_W);
 
   // PAYLOAD READS
   // A read is issued while the FIFO has room for it, and its word arrives in the next cycle.
@@ -108,8 +124,9 @@ module kal_enc_crc
   assign o_pay_idx = req_idx_r[PAY_IDX_W-1:0];
 
   // WORD CONDITIONING
-  // Payload bits past A are cleared, and in the stream pass the CRC bits follow c_(A-1).
+  // Payload bits outside the block are cleared, and in the stream pass the CRC bits follow the block's last bit.
   logic [CRC_LONG_W-1:0] crc_sequence;
+  logic                  streaming;
   logic [       N_W-1:0] word_base;
   logic [PAY_WORD_W-1:0] word_in;
   logic [       N_W-1:0] word_left;
@@ -123,15 +140,17 @@ module kal_enc_crc
     end
   end
 
+  assign streaming = phase_r == PHASE_SKIP || phase_r == PHASE_STREAM;
+
   always_comb begin
     logic [N_W-1:0] position;
     logic [N_W-1:0] distance;
     word_base = N_W'(inflight_idx_r) << WORD_SHIFT;
     for (int b = 0; b < PAY_WORD_W; b++) begin
       position = word_base + N_W'(b);
-      distance = position - N_W'(i_a);
-      if (position < N_W'(i_a)) word_in[b] = i_pay_word[b];
-      else if (phase_r == PHASE_STREAM && distance < N_W'(CRC_LONG_W)) word_in[b] = crc_sequence[distance[3:0]];
+      distance = position - seg_hi_r;
+      if (position >= seg_lo_r && position < seg_hi_r) word_in[b] = i_pay_word[b];
+      else if (streaming && distance < N_W'(CRC_LONG_W)) word_in[b] = crc_sequence[distance[3:0]];
       else word_in[b] = 1'b0;
     end
     word_left = total_r - word_base;
@@ -139,7 +158,10 @@ module kal_enc_crc
   end
 
   // WINDOW
+  // Block 1 starts inside a payload word, so its stream pass first drops the bits of that word below the block.
   logic                      crc_take;
+  logic [ PLACE_COUNT_W-1:0] skip_step;
+  logic                      skip_take;
   logic [ PLACE_COUNT_W-1:0] consume;
   logic [   WINDOW_BITS-1:0] rest;
   logic [WINDOW_COUNT_W-1:0] rest_count;
@@ -147,11 +169,14 @@ module kal_enc_crc
   logic [   WINDOW_BITS-1:0] window_nxt;
   logic [WINDOW_COUNT_W-1:0] count_nxt;
 
-  assign crc_take = phase_r == PHASE_CRC && chunks_left_r != '0 && count_r >= WINDOW_COUNT_W'(PLACE_BITS);
+  assign crc_take  = phase_r == PHASE_CRC && chunks_left_r != '0 && count_r >= WINDOW_COUNT_W'(PLACE_BITS);
+  assign skip_step = skip_r > WORD_SHIFT'(PLACE_BITS) ? PLACE_COUNT_W'(PLACE_BITS) : PLACE_COUNT_W'(skip_r);
+  assign skip_take = phase_r == PHASE_SKIP && count_r >= WINDOW_COUNT_W'(skip_step);
 
   always_comb begin
     consume = '0;
     if (crc_take) consume = PLACE_COUNT_W'(PLACE_BITS);
+    else if (skip_take) consume = skip_step;
     else if (phase_r == PHASE_STREAM && i_take) consume = i_take_bits;
     rest       = window_r >> consume;
     rest_count = count_r - WINDOW_COUNT_W'(consume);
@@ -169,6 +194,10 @@ module kal_enc_crc
     if (!rst_n) begin
       phase_r       <= PHASE_IDLE;
       crc_long_r    <= 1'b0;
+      filler_r      <= 1'b0;
+      seg_lo_r      <= '0;
+      seg_hi_r      <= '0;
+      skip_r        <= '0;
       total_r       <= '0;
       words_r       <= '0;
       req_idx_r     <= '0;
@@ -185,24 +214,34 @@ module kal_enc_crc
       fifo_count_r <= '0;
       count_r      <= '0;
       crc_done_r   <= 1'b0;
-    end else if (i_start || i_stream_start) begin
-      phase_r      <= i_start ? PHASE_CRC : PHASE_STREAM;
-      req_idx_r    <= '0;
+    end else if (pass_start) begin
+      // Leading zeros leave a zero-start CRC unchanged, so the block is padded in front to whole chunks.
+      phase_r       <= PHASE_CRC;
+      crc_long_r    <= i_two_blocks || i_a > A_UCI_W'(A_CRC6_MAX);
+      filler_r      <= i_start && i_two_blocks && i_a[0];
+      seg_lo_r      <= seg_lo;
+      seg_hi_r      <= seg_hi;
+      total_r       <= seg_hi;
+      words_r       <= (PAY_IDX_W + 1)'((seg_hi + N_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+      req_idx_r     <= (PAY_IDX_W + 1)'(seg_lo >> WORD_SHIFT);
+      inflight_r    <= 1'b0;
+      fifo_count_r  <= '0;
+      window_r      <= '0;
+      count_r       <= WINDOW_COUNT_W'((~seg_hi + 1'b1) & N_W'(PLACE_BITS - 1));
+      chunks_left_r <= CHUNKS_W'((seg_hi - seg_base + N_W'(PLACE_BITS - 1)) >> $clog2(PLACE_BITS));
+      crc_r         <= '0;
+      crc_done_r    <= 1'b0;
+    end else if (i_stream_start) begin
+      // The filler of block 0 is the zero preloaded at the bottom of the window.
+      phase_r      <= seg_lo_r[WORD_SHIFT-1:0] != '0 ? PHASE_SKIP : PHASE_STREAM;
+      skip_r       <= seg_lo_r[WORD_SHIFT-1:0];
+      total_r      <= stream_total;
+      words_r      <= (PAY_IDX_W + 1)'((stream_total + N_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
+      req_idx_r    <= (PAY_IDX_W + 1)'(seg_lo_r >> WORD_SHIFT);
       inflight_r   <= 1'b0;
       fifo_count_r <= '0;
       window_r     <= '0;
-      total_r      <= stream_total;
-      words_r      <= (PAY_IDX_W + 1)'((stream_total + N_W'(PAY_WORD_W - 1)) >> WORD_SHIFT);
-      if (i_start) begin
-        // Leading zeros leave a zero-start CRC unchanged, so the payload is padded in front to whole chunks.
-        crc_long_r    <= i_a > A_UCI_W'(A_CRC6_MAX);
-        count_r       <= WINDOW_COUNT_W'((~i_a + 1'b1) & A_UCI_W'(PLACE_BITS - 1));
-        chunks_left_r <= CHUNKS_W'((N_W'(i_a) + N_W'(PLACE_BITS - 1)) >> $clog2(PLACE_BITS));
-        crc_r         <= '0;
-        crc_done_r    <= 1'b0;
-      end else begin
-        count_r <= '0;
-      end
+      count_r      <= WINDOW_COUNT_W'(filler_r);
     end else begin
       inflight_r <= issue;
       if (issue) req_idx_r <= req_idx_r + 1'b1;
@@ -210,6 +249,11 @@ module kal_enc_crc
       fifo_count_r <= fifo_count_r + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(insert);
       window_r     <= window_nxt;
       count_r      <= count_nxt;
+
+      if (skip_take) begin
+        skip_r <= skip_r - WORD_SHIFT'(skip_step);
+        if (skip_r == WORD_SHIFT'(skip_step)) phase_r <= PHASE_STREAM;
+      end
 
       if (crc_take) begin
         chunks_left_r <= chunks_left_r - 1'b1;
@@ -224,7 +268,7 @@ module kal_enc_crc
     if (!rst_n) begin
       inflight_idx_r <= '0;
     end else begin
-      if (i_start || i_stream_start) begin
+      if (pass_start || i_stream_start) begin
         inflight_idx_r <= '0;
       end else if (issue) begin
         inflight_idx_r <= req_idx_r[PAY_IDX_W-1:0];
@@ -241,7 +285,7 @@ module kal_enc_crc
       fifo_word_r[0] <= fifo_word_r[1];
       fifo_bits_r[0] <= fifo_bits_r[1];
     end
-    if (push && !(i_abort || i_start || i_stream_start)) begin
+    if (push && !(i_abort || pass_start || i_stream_start)) begin
       fifo_word_r[slot] <= word_in;
       fifo_bits_r[slot] <= word_bits;
     end
@@ -253,12 +297,15 @@ module kal_enc_crc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_start && i_next));
+  assert property (@(posedge clk) disable iff (!rst_n) i_next |-> i_two_blocks);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(fifo_count_r) <= FIFO_DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_r) <= WINDOW_BITS);
   assert property (@(posedge clk) disable iff (!rst_n) i_take |-> phase_r == PHASE_STREAM && WINDOW_COUNT_W'(i_take_bits) <= count_r);
   assert property (@(posedge clk) disable iff (!rst_n) i_stream_start |-> crc_done_r);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> phase_r == PHASE_IDLE || !issue && !inflight_r);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   push && !(i_abort || i_start || i_stream_start) |-> 32'(fifo_count_r) - 32'(insert) < FIFO_DEPTH);
+                   push && !(i_abort || pass_start || i_stream_start) |-> 32'(fifo_count_r) - 32'(insert) < FIFO_DEPTH);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module kal_enc_polar
     output logic                      o_take,
     output logic [ PLACE_COUNT_W-1:0] o_take_bits,
     output logic                      o_done,          // o_x holds the codeword
+    output logic                      o_x_write,       // o_x changes at the next edge
     output logic [(1<<LOG_N_MAX)-1:0] o_x
 );
 
@@ -186,6 +187,7 @@ module kal_enc_polar
   assign o_take      = take;
   assign o_take_bits = info_count_r;
   assign o_done      = done_r;
+  assign o_x_write   = take || phase_r == PHASE_BUTTERFLY;
   assign o_x         = u_r;
 
   // ASSERTIONS

@@ -1,4 +1,4 @@
-// UCI rate matching with the triangular channel interleaver, packed into output buffer words.
+// UCI rate matching with the triangular channel interleaver, packed into output buffer words, for each code block.
 module kal_enc_rm
   import kal_pkg::*;
   import kal_tables_pkg::*;
@@ -8,17 +8,19 @@ module kal_enc_rm
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          i_start,    // job start, sizes the triangle
+    input  logic                          i_start,       // job start, sizes the triangle
     input  logic                          i_abort,
-    input  logic     [           E_W-1:0] i_e,        // held for the whole job
+    input  logic     [           E_W-1:0] i_e,           // packet E, held for the whole job
+    input  logic                          i_two_blocks,  // held for the whole job
     input  logic     [       LOG_N_W-1:0] i_log2_n,
     input  rm_mode_e                      i_rm_mode,
-    input  logic                          i_go,       // i_x holds the codeword
+    input  logic                          i_go,          // i_x holds the codeword of the next block
     input  logic     [(1<<LOG_N_MAX)-1:0] i_x,
+    output logic                          o_x_busy,      // i_x is still to be read
     output logic                          o_wr_en,
     output logic     [    OUT_ADDR_W-1:0] o_wr_addr,
     output logic     [    OUT_WORD_W-1:0] o_wr_data,
-    output logic                          o_done      // with the last buffer write
+    output logic                          o_done         // with the last buffer write
 );
 
   localparam int unsigned U_IDX_W = LOG_N_MAX;
@@ -30,8 +32,16 @@ module kal_enc_rm
     return K_IDX_W'(lane) * K_IDX_W'(step) - K_IDX_W'(lane * (lane - 1) / 2);
   endfunction
 
+  // BLOCK SIZE
+  // Two code blocks take floor(E / 2) bits each, and an odd E ends the packet with one zero bit.
+  logic [E_W-1:0] e_block;
+  logic           tail;
+
+  assign e_block = i_two_blocks ? i_e >> 1 : i_e;
+  assign tail    = i_two_blocks && i_e[0];
+
   // TRIANGLE SIDE
-  // T is the smallest side with T (T + 1) / 2 >= E, found by a binary search over its seven bits.
+  // T is the smallest side with T (T + 1) / 2 >= E_r, found by a binary search over its seven bits.
   logic [TRI_W-2:0] below_r;  // largest t with t (t + 1) / 2 < E
   logic [      2:0] search_bit_r;
   logic             searching_r;
@@ -60,7 +70,7 @@ module kal_enc_rm
   always_comb begin
     for (int l = 0; l <= RM_LANES; l++) begin
       k_lane[l]  = k_base_r + lane_offset(step_r, l);
-      lane_ok[l] = TRI_W'(l) <= span_r && k_lane[l] < K_IDX_W'(i_e);
+      lane_ok[l] = TRI_W'(l) <= span_r && k_lane[l] < K_IDX_W'(e_block);
     end
     walk_last = !lane_ok[RM_LANES] && column_r + 1'b1 == side;
   end
@@ -89,7 +99,7 @@ module kal_enc_rm
   logic [  LOG_N_W-1:0]              block_shift;
   logic [ RM_LANES-1:0][U_IDX_W-1:0] x_index;
 
-  // Bit selection picks e_k = y_((k + offset) mod N), with offset N - E under puncturing and 0 otherwise.
+  // Bit selection picks e_k = y_((k + offset) mod N), with offset N - E_r under puncturing and 0 otherwise.
   // The sub-block interleaver then gives y_n = x_J(n).
   assign n_mask      = U_IDX_W'((N_W'(1) << i_log2_n) - 1'b1);
   assign block_shift = i_log2_n - LOG_N_W'(SUBBLOCK_LOG2);
@@ -118,22 +128,30 @@ module kal_enc_rm
   end
 
   // STAGE 4 WORD PACKING
+  // The packer runs on across the two blocks, so block 1 starts in the word that holds the end of block 0.
+  logic                  final_r;  // the walk is of the packet's last block
+  logic                  second_r;
   logic [    PACK_W-1:0] pack_r;
   logic [    FILL_W-1:0] fill_r;
   logic                  flush_r;
   logic [OUT_ADDR_W-1:0] wr_addr_r;
   logic [       E_W-1:0] bits_done_r;
+  logic                  packet_end;
+  logic [ RM_LANE_W-1:0] added;
   logic [    PACK_W-1:0] merged;
   logic [      FILL_W:0] filled;
   logic                  word_full;
   logic                  wr_en;
   logic                  done;
 
-  assign merged    = pack_r | (PACK_W'(s3_bits_r) << fill_r);
-  assign filled    = (FILL_W + 1)'(fill_r) + (FILL_W + 1)'(s3_count_r);
-  assign word_full = s3_valid_r && filled[FILL_W];
-  assign wr_en     = word_full || flush_r || (s3_valid_r && s3_last_r && filled != '0);
-  assign done      = flush_r || (s3_valid_r && s3_last_r && !(word_full && filled[FILL_W-1:0] != '0));
+  // The zero bit of an odd E is counted in after the last coded bit.
+  assign packet_end = s3_valid_r && s3_last_r && final_r;
+  assign added      = s3_count_r + RM_LANE_W'(packet_end && tail);
+  assign merged     = pack_r | (PACK_W'(s3_bits_r) << fill_r);
+  assign filled     = (FILL_W + 1)'(fill_r) + (FILL_W + 1)'(added);
+  assign word_full  = s3_valid_r && filled[FILL_W];
+  assign wr_en      = word_full || flush_r || (packet_end && filled != '0);
+  assign done       = flush_r || (packet_end && !(word_full && filled[FILL_W-1:0] != '0));
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -144,6 +162,8 @@ module kal_enc_rm
       sized_r      <= 1'b0;
       go_pending_r <= 1'b0;
       walk_r       <= 1'b0;
+      final_r      <= 1'b0;
+      second_r     <= 1'b0;
       column_r     <= '0;
       step_r       <= '0;
       span_r       <= '0;
@@ -171,13 +191,14 @@ module kal_enc_rm
       searching_r  <= 1'b1;
       sized_r      <= 1'b0;
       go_pending_r <= 1'b0;
+      second_r     <= 1'b0;
       fill_r       <= '0;
       wr_addr_r    <= '0;
       bits_done_r  <= '0;
-      rm_offset_r  <= i_rm_mode == RM_PUNCTURE ? K_IDX_W'((K_IDX_W'(1) << i_log2_n) - i_e) : '0;
+      rm_offset_r  <= i_rm_mode == RM_PUNCTURE ? K_IDX_W'((K_IDX_W'(1) << i_log2_n) - e_block) : '0;
     end else begin
       if (searching_r) begin
-        if (candidate_area < (E_W + 2)'({i_e, 1'b0})) below_r <= candidate;
+        if (candidate_area < (E_W + 2)'({e_block, 1'b0})) below_r <= candidate;
         search_bit_r <= search_bit_r - 1'b1;
         if (search_bit_r == '0) begin
           searching_r <= 1'b0;
@@ -188,8 +209,9 @@ module kal_enc_rm
       if (i_go) go_pending_r <= 1'b1;
       if ((i_go || go_pending_r) && sized_r && !walk_r) begin
         go_pending_r <= 1'b0;
-        sized_r      <= 1'b0;
         walk_r       <= 1'b1;
+        final_r      <= !i_two_blocks || second_r;
+        second_r     <= 1'b1;
         column_r     <= '0;
         step_r       <= side;
         span_r       <= side - 1'b1;
@@ -214,10 +236,10 @@ module kal_enc_rm
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
 
-      flush_r <= s3_valid_r && s3_last_r && word_full && filled[FILL_W-1:0] != '0;
+      flush_r <= packet_end && word_full && filled[FILL_W-1:0] != '0;
       if (s3_valid_r) begin
         fill_r      <= filled[FILL_W-1:0];
-        bits_done_r <= bits_done_r + E_W'(s3_count_r);
+        bits_done_r <= bits_done_r + E_W'(added);
       end
       if (wr_en) wr_addr_r <= wr_addr_r + 1'b1;
     end
@@ -249,6 +271,7 @@ module kal_enc_rm
     end
   end
 
+  assign o_x_busy  = go_pending_r || walk_r || s1_valid_r || s2_valid_r;
   assign o_wr_en   = wr_en && !i_abort;
   assign o_wr_addr = wr_addr_r;
   assign o_wr_data = flush_r ? pack_r[OUT_WORD_W-1:0] : merged[OUT_WORD_W-1:0];
@@ -258,8 +281,11 @@ module kal_enc_rm
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) walk_r |-> lane_ok[0]);
   assert property (@(posedge clk) disable iff (!rst_n) walk_r |-> column_r < side);
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_r |-> bits_done_r + E_W'(s3_count_r) <= i_e);
-  assert property (@(posedge clk) disable iff (!rst_n) o_done |-> bits_done_r + (s3_valid_r ? E_W'(s3_count_r) : '0) == i_e);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_r |-> bits_done_r + E_W'(added) <= i_e);
+  assert property (@(posedge clk) disable iff (!rst_n) o_done |-> bits_done_r + (s3_valid_r ? E_W'(added) : '0) == i_e);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_r && s3_last_r && !final_r |-> bits_done_r + E_W'(added) == e_block);
+  assert property (@(posedge clk) disable iff (!rst_n) i_go |-> !o_x_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
                    o_wr_en |-> 32'(wr_addr_r) < (32'(i_e) + OUT_WORD_W - 1) / OUT_WORD_W);
   assert property (@(posedge clk) disable iff (!rst_n) o_done |=> !s1_valid_r && !s2_valid_r && !s3_valid_r);

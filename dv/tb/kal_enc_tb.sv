@@ -16,12 +16,14 @@ module kal_enc_tb
     input  logic [A_UCI_W-1:0] i_uci_a,
     input  logic [    E_W-1:0] i_uci_e,
     input  logic [LOG_N_W-1:0] i_uci_log2_n,
+    input  logic               i_uci_two_blocks,
     input  logic               i_uci_abort,
     output logic               o_uci_done,
     output logic               o_uci_idle,
     output logic               o_uci_active,
     output logic               o_cons_build,
     output logic               o_cons_swap,
+    output logic               o_second_block,  // probe of the block under way
 
     output logic [OUT_WORD_W-1:0] m_axis_uci_tdata,
     output logic [OUT_KEEP_W-1:0] m_axis_uci_tkeep,
@@ -89,6 +91,7 @@ module kal_enc_tb
       .i_uci_a          (i_uci_a),
       .i_uci_e          (i_uci_e),
       .i_uci_log2_n     (i_uci_log2_n),
+      .i_uci_two_blocks (i_uci_two_blocks),
       .i_uci_abort      (i_uci_abort),
       .o_uci_pay_idx    (pay_idx),
       .i_uci_pay_word   (pay_word_r),
@@ -112,5 +115,7 @@ module kal_enc_tb
       .m_axis_uci_tvalid(m_axis_uci_tvalid),
       .m_axis_uci_tready(m_axis_uci_tready)
   );
+
+  assign o_second_block = u_enc.second_r;
 
 endmodule

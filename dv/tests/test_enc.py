@@ -46,12 +46,23 @@ def valid_case(a, e, n):
     return code_length(a, e, n) <= 1 << LOG_N_MAX
 
 
+def two_blocks(a, e):
+    return a >= 1013 or (a >= 360 and e >= 1088)
+
+
+def block_sizes(a, e):
+    """K and E of each code block."""
+    if two_blocks(a, e):
+        return (a + 1) // 2 + 11, e // 2
+    return a + crc_length(a), e
+
+
 def code_length(a, e, n):
-    return n if n else 1 << select_log2_n(e, a + crc_length(a), N_MAX_LOG2)
+    return n if n else 1 << select_log2_n(block_sizes(a, e)[1], block_sizes(a, e)[0], N_MAX_LOG2)
 
 
 def rm_class(a, e, n):
-    k = a + crc_length(a)
+    k, e = block_sizes(a, e)
     if e >= n:
         return "repetition"
     return "puncturing" if 16 * k <= 7 * e else "shortening"
@@ -141,7 +152,7 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         for name in ("i_pay_wr", "i_pay_wr_idx", "i_pay_wr_data", "i_uci_start", "i_uci_a", "i_uci_e", "i_uci_log2_n",
-                     "i_uci_abort"):
+                     "i_uci_two_blocks", "i_uci_abort"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
@@ -195,6 +206,7 @@ class Bench:
         dut.i_uci_a.value = a
         dut.i_uci_e.value = e
         dut.i_uci_log2_n.value = log2_n
+        dut.i_uci_two_blocks.value = int(two_blocks(a, e))
         await FallingEdge(dut.clk)
         dut.i_uci_start.value = 0
         return log2_n
