@@ -301,7 +301,7 @@ module kal_enc_crc
   assert property (@(posedge clk) disable iff (!rst_n) i_next |-> i_two_blocks);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(fifo_count_r) <= FIFO_DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_r) <= WINDOW_BITS);
-  assert property (@(posedge clk) disable iff (!rst_n) i_take |-> phase_r == PHASE_STREAM && WINDOW_COUNT_W'(i_take_bits) <= count_r);
+  assert property (@(posedge clk) disable iff (!rst_n) i_take |-> WINDOW_COUNT_W'(i_take_bits) <= o_stream_count);
   assert property (@(posedge clk) disable iff (!rst_n) i_stream_start |-> crc_done_r);
   assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> phase_r == PHASE_IDLE || !issue && !inflight_r);
   assert property (@(posedge clk) disable iff (!rst_n)

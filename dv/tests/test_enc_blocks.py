@@ -224,16 +224,22 @@ async def stall_at_block_boundary(dut):
                                                                                  f"{boundary}"))
         beats = 0
         stalls = 0
+        held = False
         while beats < boundary + 3:
             await RisingEdge(dut.clk)
             if dut.m_axis_uci_tvalid.value and dut.m_axis_uci_tready.value:
                 beats += 1
-            if boundary - 2 <= beats <= boundary + 1:
-                bench.sink.pause = beats == boundary or rng.random() < 0.6
-                stalls += bench.sink.pause
+            stalls += bool(dut.m_axis_uci_tvalid.value and not dut.m_axis_uci_tready.value)
+            if beats == boundary and not held:
+                bench.sink.pause = True
+                for _ in range(40):
+                    await RisingEdge(dut.clk)
+                    stalls += bool(dut.m_axis_uci_tvalid.value and not dut.m_axis_uci_tready.value)
+                held = True
+            bench.sink.pause = boundary - 2 <= beats <= boundary + 2 and rng.random() < 0.6
         bench.sink.pause = False
         await checker
-        assert stalls >= 3
+        assert held and stalls >= 40
 
 
 @cocotb.test()
