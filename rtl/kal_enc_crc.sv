@@ -25,6 +25,7 @@ module kal_enc_crc
   localparam int unsigned WORD_SHIFT = $clog2(PAY_WORD_W);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned CHUNKS_W = N_W - $clog2(PLACE_BITS) + 1;
+  localparam int unsigned BIT_OFFSET_W = WORD_SHIFT + 2;  // signed bit offset in a word, -16 to 64
 
   typedef enum logic [1:0] {
     PHASE_IDLE,
@@ -88,7 +89,9 @@ module kal_enc_crc
   logic   [       PAY_IDX_W:0]                 words_r;
   logic   [       PAY_IDX_W:0]                 req_idx_r;
   logic                                        inflight_r;
-  logic   [     PAY_IDX_W-1:0]                 inflight_idx_r;
+  logic   [     PAY_BIT_W-1:0]                 inflight_bits_r;
+  logic   [    WORD_SHIFT-1:0]                 inflight_lo_r;
+  logic   [      BIT_OFFSET_W-1:0]                 inflight_hi_r;
   logic   [    FIFO_DEPTH-1:0][PAY_WORD_W-1:0] fifo_word_r;
   logic   [    FIFO_DEPTH-1:0][ PAY_BIT_W-1:0] fifo_bits_r;
   logic   [  FIFO_COUNT_W-1:0]                 fifo_count_r;
@@ -115,22 +118,47 @@ module kal_enc_crc
   assign stream_total = seg_hi_r + N_W'(crc_long_r ? CRC_LONG_W : CRC_SHORT_W);
 
   // PAYLOAD READS
-  // A read is issued while the FIFO has room for it, and its word arrives in the next cycle.
-  logic issue;
-  logic push;
+  // A read is issued while the FIFO has room for it, and its word arrives in the next cycle. The block's bounds
+  // within the word are taken at the issue, to keep the position compares out of the cycle of the word.
+  logic                                  issue;
+  logic                                  push;
+  logic [       N_W-1:0]                 req_base;
+  logic [       N_W-1:0]                 req_left;
+  logic [ PAY_BIT_W-1:0]                 req_bits;
+  logic [WORD_SHIFT-1:0]                 req_lo;
+  logic [       N_W:0]                   req_hi;
+  logic [  BIT_OFFSET_W-1:0]                 req_hi_offset;
 
   assign issue = phase_r != PHASE_IDLE && req_idx_r < words_r && (32'(fifo_count_r) + 32'(inflight_r) < FIFO_DEPTH);
   assign push = inflight_r;
   assign o_pay_idx = req_idx_r[PAY_IDX_W-1:0];
 
+  always_comb begin
+    req_base = N_W'(req_idx_r[PAY_IDX_W-1:0]) << WORD_SHIFT;
+    req_left = total_r - req_base;
+    req_bits = req_left >= N_W'(PAY_WORD_W) ? PAY_BIT_W'(PAY_WORD_W) : req_left[PAY_BIT_W-1:0];
+    req_lo   = req_idx_r[PAY_IDX_W-1:0] == seg_lo_r[N_W-1:WORD_SHIFT] ? seg_lo_r[WORD_SHIFT-1:0] : '0;
+    req_hi   = {1'b0, seg_hi_r} - {1'b0, req_base};
+    if ($signed(req_hi) >= $signed((N_W + 1)'(PAY_WORD_W))) req_hi_offset = BIT_OFFSET_W'(PAY_WORD_W);
+    else if ($signed(req_hi) < -$signed((N_W + 1)'(16))) req_hi_offset = -BIT_OFFSET_W'(16);
+    else req_hi_offset = req_hi[BIT_OFFSET_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      inflight_bits_r <= req_bits;
+      inflight_lo_r   <= req_lo;
+      inflight_hi_r   <= req_hi_offset;
+    end
+  end
+
   // WORD CONDITIONING
   // Payload bits outside the block are cleared, and in the stream pass the CRC bits follow the block's last bit.
   logic [CRC_LONG_W-1:0] crc_sequence;
   logic                  streaming;
-  logic [       N_W-1:0] word_base;
+  logic [PAY_WORD_W-1:0] keep;
+  logic [PAY_WORD_W-1:0] crc_word;
   logic [PAY_WORD_W-1:0] word_in;
-  logic [       N_W-1:0] word_left;
-  logic [ PAY_BIT_W-1:0] word_bits;
 
   always_comb begin
     for (int k = 0; k < CRC_LONG_W; k++) begin
@@ -143,18 +171,13 @@ module kal_enc_crc
   assign streaming = phase_r == PHASE_SKIP || phase_r == PHASE_STREAM;
 
   always_comb begin
-    logic [N_W-1:0] position;
-    logic [N_W-1:0] distance;
-    word_base = N_W'(inflight_idx_r) << WORD_SHIFT;
     for (int b = 0; b < PAY_WORD_W; b++) begin
-      position = word_base + N_W'(b);
-      distance = position - seg_hi_r;
-      if (position >= seg_lo_r && position < seg_hi_r) word_in[b] = i_pay_word[b];
-      else if (streaming && distance < N_W'(CRC_LONG_W)) word_in[b] = crc_sequence[distance[3:0]];
-      else word_in[b] = 1'b0;
+      keep[b] = WORD_SHIFT'(b) >= inflight_lo_r && $signed(BIT_OFFSET_W'(b)) < $signed(inflight_hi_r);
     end
-    word_left = total_r - word_base;
-    word_bits = word_left >= N_W'(PAY_WORD_W) ? PAY_BIT_W'(PAY_WORD_W) : word_left[PAY_BIT_W-1:0];
+    if (!streaming) crc_word = '0;
+    else if (inflight_hi_r[BIT_OFFSET_W-1]) crc_word = PAY_WORD_W'(crc_sequence) >> (-inflight_hi_r);
+    else crc_word = PAY_WORD_W'(crc_sequence) << inflight_hi_r;
+    word_in = (i_pay_word & keep) | crc_word;
   end
 
   // WINDOW
@@ -264,18 +287,6 @@ module kal_enc_crc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inflight_idx_r <= '0;
-    end else begin
-      if (pass_start || i_stream_start) begin
-        inflight_idx_r <= '0;
-      end else if (issue) begin
-        inflight_idx_r <= req_idx_r[PAY_IDX_W-1:0];
-      end
-    end
-  end
-
   // WORD FIFO
   // Entry 0 is the head. A push in the cycle of a pop lands behind the remaining entry.
   always_ff @(posedge clk) begin
@@ -287,7 +298,7 @@ module kal_enc_crc
     end
     if (push && !(i_abort || pass_start || i_stream_start)) begin
       fifo_word_r[slot] <= word_in;
-      fifo_bits_r[slot] <= word_bits;
+      fifo_bits_r[slot] <= inflight_bits_r;
     end
   end
 
