@@ -1160,9 +1160,30 @@ Job queue (kal_jobq)
 kal_jobq owns the AXI4 manager port. It fetches descriptors from both rings,
 checks them, fetches candidate lists and UCI payloads, hands decode jobs to
 kal_srch and UCI jobs to kal_enc, and writes one result record per job. It is
-split into kal_jobq (scheduler, slots and buffers), kal_jobq_desc (descriptor
-fields and job-level checks, combinational), kal_axi_rd (read bursts) and
-kal_jobq_wr (result writer with the write channels).
+split into the modules below, and kal_jobq itself only connects them.
+
+.. list-table:: Modules of the job queue
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - kal_jobq_fetch
+     - Ring fetch indices, the descriptor, candidate-list and payload buffers
+   * - kal_jobq_desc
+     - Descriptor fields, the number of UCI code blocks and the job-level
+       checks, combinational
+   * - kal_jobq_engine
+     - Work order, engine phases, both slots with the bank wait, job
+       parameters, abort and the writer's turn
+   * - kal_axi_rd
+     - Read bursts on the AR and R channels
+   * - kal_jobq_wr
+     - Result writer with the AW, W and B channels
+
+The engine phases and both slots stay in one module because every phase
+changes the slot of its ring in the same cycle, and kal_jobq_engine holds
+about 520 lines of logic.
 
 Engine and slots
 ~~~~~~~~~~~~~~~~
@@ -1236,9 +1257,44 @@ kal_llr_in makes the match, as the specification allows.
 
 We count CYCLES from ``i_job_start`` of kal_srch for a decode job and from the
 start of the payload read for a UCI job, to the final status. A job that ends
-before either (MALFORMED, UNSUPPORTED, STALE_SLOT, AXI_ERROR on the candidate
-list, an empty candidate list, or an abort before the start) reports 0.
+before either (MALFORMED, STALE_SLOT, AXI_ERROR on the candidate list, an
+empty candidate list, or an abort before the start) reports 0.
 STATUS.RUNNING is high while a job holds the engine, descriptor read included.
+
+UCI jobs
+~~~~~~~~
+
+kal_jobq_desc decides the number of code blocks C from A and the E field
+alone, before the E and N checks, and gives the K of one block with it: A + 6
+or A + 11 for one block, and K_r = ceil(A / 2) + 11 for two. The checks then
+use K + n_PC or K_r for N, and K + n_PC or 2 K_r for E. A UCI job never ends
+with the reserved job status 5.
+
+CHECK registers A, the whole E, C, K and the log2 of an explicit N. For a
+descriptor with N = 0 the log2 is 0 until the next cycle, in which N is
+selected (section N selection of the specification, n_max = 10) from K and
+the E of one block, E_r = floor(E / 2) for two blocks. The selection thus
+starts from flops and stays off the descriptor decode. The payload read
+takes at least two cycles, so N is ready before ``o_uci_start``, and an
+assertion checks this.
+
+.. list-table:: UCI job port to kal_enc
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Signal
+     - Meaning, held from CHECK until the next UCI job
+   * - ``o_uci_a``
+     - A
+   * - ``o_uci_e``
+     - E of the whole packet
+   * - ``o_uci_two_blocks``
+     - C = 2
+   * - ``o_uci_log2_n``
+     - log2 N of each code block
+
+The result header of a UCI job with status OK carries E and K of one block,
+N, and BLOCKS = C. Every other status leaves these fields 0.
 
 Deadline and abort
 ~~~~~~~~~~~~~~~~~~

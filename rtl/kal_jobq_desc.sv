@@ -10,17 +10,19 @@ module kal_jobq_desc
     output logic        [           31:0] o_tag,
     output logic        [            3:0] o_mode,
     output logic        [BEAT_ADDR_W-1:0] o_result_addr,
-    output job_status_e                   o_verdict,      // JOB_OK, JOB_MALFORMED or JOB_UNSUPPORTED
+    output job_status_e                   o_verdict,         // JOB_OK or JOB_MALFORMED
     output logic                          o_is_decode,
-    output decode_job_t                   o_job,          // configuration fields are zero
+    output decode_job_t                   o_job,             // configuration fields are zero
     output logic        [     SLOT_W-1:0] o_slot,
     output logic        [BEAT_ADDR_W-1:0] o_cand_addr,
-    output logic        [ATT_COUNT_W-1:0] o_attempts,     // records of a decode job that is not malformed
+    output logic        [ATT_COUNT_W-1:0] o_attempts,        // records of a decode job that is not malformed
     output logic        [BEAT_ADDR_W-1:0] o_pay_addr,
     output logic        [  PAY_IDX_W-1:0] o_pay_words,
     output logic        [    A_UCI_W-1:0] o_uci_a,
     output logic        [        E_W-1:0] o_uci_e,
-    output logic        [    LOG_N_W-1:0] o_uci_log2_n
+    output logic                          o_uci_two_blocks,
+    output logic        [    A_UCI_W-1:0] o_uci_k,           // K of one code block
+    output logic        [    LOG_N_W-1:0] o_uci_log2_n       // explicit N, 0 for an N field of 0
 );
 
   localparam int unsigned UCI_A_MIN = 12;
@@ -104,14 +106,17 @@ module kal_jobq_desc
   assign o_attempts  = o_job.cand_count;
 
   // UCI FIELDS
+  // The number of code blocks is decided from A and the E field alone, ahead of the E and N checks.
   logic [       15:0] uci_a;
   logic [       15:0] uci_e;
   logic [       15:0] uci_n;
   logic               a_ok;
   logic               crc6;
   logic [       15:0] k_crc;
+  logic [       15:0] k_block;  // K_r of each of two code blocks
   logic [       15:0] k_pc;
-  logic               segmented;
+  logic [       15:0] e_min;
+  logic               two_blocks;
   logic               e_ok;
   logic               n_pow2;
   logic               n_ok;
@@ -123,9 +128,11 @@ module kal_jobq_desc
   assign a_ok = uci_a >= 16'(UCI_A_MIN) && uci_a <= 16'(A_MAX_UCI);
   assign crc6 = uci_a <= 16'(UCI_A_CRC6_MAX);
   assign k_crc = uci_a + (crc6 ? 16'(UCI_CRC6) : 16'(UCI_CRC11));
-  assign k_pc = k_crc + (crc6 ? 16'(UCI_PC_BITS) : 16'd0);
-  assign segmented = uci_a >= 16'(UCI_SEG_A) || (uci_a >= 16'(UCI_SEG_A_LONG_E) && uci_e >= 16'(UCI_SEG_E));
-  assign e_ok = uci_e >= k_pc && uci_e <= 16'(E_MAX_UL);
+  assign two_blocks = uci_a >= 16'(UCI_SEG_A) || (uci_a >= 16'(UCI_SEG_A_LONG_E) && uci_e >= 16'(UCI_SEG_E));
+  assign k_block = ((uci_a + 16'd1) >> 1) + 16'(UCI_CRC11);
+  assign k_pc = two_blocks ? k_block : k_crc + (crc6 ? 16'(UCI_PC_BITS) : 16'd0);
+  assign e_min = two_blocks ? k_block << 1 : k_pc;
+  assign e_ok = uci_e >= e_min && uci_e <= 16'(E_MAX_UL);
 
   always_comb begin
     n_pow2 = 1'b0;
@@ -143,9 +150,9 @@ module kal_jobq_desc
   assign o_pay_words = PAY_IDX_W'((uci_a + 16'(AXI_DATA_W - 1)) >> 6);
   assign o_uci_a = uci_a[A_UCI_W-1:0];
   assign o_uci_e = uci_e[E_W-1:0];
-  assign o_uci_log2_n = (uci_n == '0) ? select_log2_n(
-      uci_e[E_W-1:0], k_crc[A_UCI_W-1:0], LOG_N_W'(LOG_N_MAX_UL)
-  ) : n_log2;
+  assign o_uci_two_blocks = two_blocks;
+  assign o_uci_k = two_blocks ? k_block[A_UCI_W-1:0] : k_crc[A_UCI_W-1:0];
+  assign o_uci_log2_n = n_log2;
 
   // JOB-LEVEL CHECKS
   always_comb begin
@@ -156,7 +163,6 @@ module kal_jobq_desc
       else if (mode_pbch && !pbch_ok) o_verdict = JOB_MALFORMED;
     end else begin
       if (!mode_uci || !a_ok) o_verdict = JOB_MALFORMED;
-      else if (segmented) o_verdict = JOB_UNSUPPORTED;
       else if (!e_ok || !n_ok) o_verdict = JOB_MALFORMED;
     end
   end

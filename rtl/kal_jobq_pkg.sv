@@ -39,6 +39,28 @@ package kal_jobq_pkg;
   localparam int unsigned RESULT_BEATS_W = 9;  // at most 292 beats
   localparam int unsigned ATT_COUNT_W = ATT_IDX_W + 1;
 
+  // ENGINE AND SLOTS
+  typedef enum logic [3:0] {
+    ENG_IDLE   = 4'd0,
+    ENG_DESC   = 4'd1,
+    ENG_CHECK  = 4'd2,
+    ENG_CAND   = 4'd3,
+    ENG_MATCH  = 4'd4,
+    ENG_DECIDE = 4'd5,
+    ENG_SRCH   = 4'd6,
+    ENG_PAY    = 4'd7,
+    ENG_ENC    = 4'd8
+  } engine_state_e;
+
+  typedef enum logic [2:0] {
+    SLOT_EMPTY  = 3'd0,
+    SLOT_ENGINE = 3'd1,  // on the engine, from descriptor fetch to final status
+    SLOT_WAIT   = 3'd2,  // decode job waiting for its bank
+    SLOT_LOCKED = 3'd3,  // bank locked, waiting for the engine
+    SLOT_FINAL  = 3'd4   // final status, waiting for the result writer
+  } slot_state_e;
+
+  // RESULT ENTRIES
   typedef enum logic [1:0] {
     ENTRY_RESULT = 2'd0,  // header, attempt records and hits
     ENTRY_FETCH_ERROR = 2'd1  // nothing written, logged only
@@ -59,6 +81,8 @@ package kal_jobq_pkg;
     logic [JOB_CYCLES_W-1:0]                      cycles;
     logic [E_W-1:0]                               e;
     logic [N_W-1:0]                               n;
+    logic [1:0]                                   blocks;
+    logic [A_UCI_W-1:0]                           k;
     logic                                         from_srch;    // records and hits come from kal_srch
     logic                                         deadline;
   } result_entry_t;

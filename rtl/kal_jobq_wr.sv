@@ -211,7 +211,7 @@ module kal_jobq_wr
         for (int s = 0; s < 8; s++) header_word[8*s+:8] = 8'(entry_r.counts[s]);
       end
       2'd2: header_word = {entry_r.cycles, 8'd0, 8'(entry_r.counts[10]), 8'(entry_r.counts[9]), 8'(entry_r.counts[8])};
-      default: header_word = {32'd0, 16'(entry_r.n), 16'(entry_r.e)};
+      default: header_word = {16'(entry_r.k), 8'd0, 8'(entry_r.blocks), 16'(entry_r.n), 16'(entry_r.e)};
     endcase
 
     case (stage_region_r)

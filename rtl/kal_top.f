@@ -11,6 +11,8 @@ rtl/kal_ram_2p.sv
 rtl/kal_regs.sv
 rtl/kal_axi_rd.sv
 rtl/kal_jobq_desc.sv
+rtl/kal_jobq_fetch.sv
+rtl/kal_jobq_engine.sv
 rtl/kal_jobq_wr.sv
 rtl/kal_jobq.sv
 rtl/kal_llr_bank.sv

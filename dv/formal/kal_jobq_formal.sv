@@ -134,6 +134,7 @@ module kal_jobq_formal
   logic                                            uci_start;
   logic        [     A_UCI_W-1:0]                  uci_a;
   logic        [         E_W-1:0]                  uci_e;
+  logic                                            uci_two_blocks;
   logic        [     LOG_N_W-1:0]                  uci_log2_n;
   logic                                            uci_abort;
   logic        [  AXI_DATA_W-1:0]                  uci_pay_word;
@@ -240,6 +241,7 @@ module kal_jobq_formal
       .o_uci_start            (uci_start),
       .o_uci_a                (uci_a),
       .o_uci_e                (uci_e),
+      .o_uci_two_blocks       (uci_two_blocks),
       .o_uci_log2_n           (uci_log2_n),
       .o_uci_abort            (uci_abort),
       .i_uci_pay_idx          ('0),
@@ -435,7 +437,7 @@ module kal_jobq_formal
     assume (!srch_busy_r || i_srch_done || srch_time_r < TIMER_W'(SRCH_CYCLES));
     assume (!enc_busy_r || i_uci_done || uci_abort || enc_time_r < TIMER_W'(ENC_CYCLES));
     assume (!drain_r || i_drain_end || drain_time_r < TIMER_W'(DRAIN_CYCLES));
-    assume (!waiting || u_dut.lock_grant || lock_stale_r || i_wait_expire || wait_time_r < TIMER_W'(WAIT_CYCLES));
+    assume (!waiting || u_dut.u_engine.lock_grant || lock_stale_r || i_wait_expire || wait_time_r < TIMER_W'(WAIT_CYCLES));
   end
 
   // JOB BOOKKEEPING
@@ -628,20 +630,20 @@ module kal_jobq_formal
   logic                                               high_past_check;
   logic                                               low_past_check;
 
-  assign engine = u_dut.engine_r;
-  assign engine_ring = u_dut.engine_ring_r;
-  assign high_slot = u_dut.high_r;
-  assign low_slot = u_dut.low_r;
-  assign high_entry = u_dut.high_entry_r;
-  assign low_entry = u_dut.low_entry_r;
+  assign engine = u_dut.u_engine.engine_r;
+  assign engine_ring = u_dut.u_engine.engine_ring_r;
+  assign high_slot = u_dut.u_engine.high_r;
+  assign low_slot = u_dut.u_engine.low_r;
+  assign high_entry = u_dut.u_engine.high_entry_r;
+  assign low_entry = u_dut.u_engine.low_entry_r;
   assign wr_entry = u_dut.u_wr.entry_r;
   assign wr_busy = u_dut.u_wr.busy_r;
-  assign dut_held = u_dut.held_r;
+  assign dut_held = u_dut.u_fetch.held_r;
   assign rd_ar_left = u_dut.u_rd.ar_left_r;
   assign rd_r_left = u_dut.u_rd.r_left_r;
   assign rd_index = u_dut.u_rd.r_index_r;
   assign rd_ar_addr = u_dut.u_rd.ar_addr_r;
-  assign desc_words = u_dut.desc_words;
+  assign desc_words = u_dut.u_fetch.desc_words;
   assign wr_aw_left = u_dut.u_wr.aw_left_r;
   assign wr_issue_left = u_dut.u_wr.issue_left_r;
   assign wr_issue_beat = u_dut.u_wr.issue_beat_r;
@@ -696,10 +698,10 @@ module kal_jobq_formal
                                                                                    E_DECIDE, E_SRCH});
       assert (srch_busy_r == (engine == E_SRCH) && enc_busy_r == (engine == E_ENC) && !(drain_r && enc_busy_r));
       assert ((engine != E_SRCH && high_slot != S_LOCKED) || lock_valid_r);
-      assert (!u_dut.lock_drop_r || high_slot inside {S_WAIT, S_FINAL});
+      assert (!u_dut.u_engine.lock_drop_r || high_slot inside {S_WAIT, S_FINAL});
       assert (!(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK, E_PAY}) || !drain_r);
       assert (
-          aborting_r == u_dut.aborting_r && (!u_dut.high_abort_r || aborting_r) && (!u_dut.low_abort_r || aborting_r));
+          aborting_r == u_dut.u_engine.aborting_r && (!u_dut.u_engine.high_abort_r || aborting_r) && (!u_dut.u_engine.low_abort_r || aborting_r));
 
       // Read engine
       assert (rd_ar_left <= rd_r_left && 6'(read_owed_r) == rd_r_left - rd_ar_left);
@@ -714,8 +716,8 @@ module kal_jobq_formal
       assert (
           engine != E_CAND || (rd_r_left + rd_index == 6'(high_entry.attempts) && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
       assert (
-          engine != E_PAY || (rd_r_left + rd_index == 6'(u_dut.low_pay_words_r) &&
-                                  u_dut.low_pay_words_r <= 5'd2 && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
+          engine != E_PAY || (rd_r_left + rd_index == 6'(u_dut.u_engine.low_pay_words_r) &&
+                                  u_dut.u_engine.low_pay_words_r <= 5'd2 && rd_start_addr[BEAT_ADDR_W-1-:3] == '0));
       assert (!(engine inside {E_CAND, E_PAY}) || rd_ar_left == rd_r_left + rd_index || !desc_read_r);
       assert (read_owed_r <= 5'd8 && rd_r_left <= 6'(DESC_BEATS) && rd_index <= 6'(DESC_BEATS));
       assert (!desc_read_r || (engine == E_DESC && !desc_in_flight) || (desc_beat_r == 4'd8 && read_owed_r == '0));
@@ -731,8 +733,8 @@ module kal_jobq_formal
       // Jobs held per ring
       for (int ring = 0; ring < RINGS; ring++) begin
         assert (producer_r[ring] <= RING_IDX_W'(RING_MASK) && consumer_r[ring] <= RING_IDX_W'(RING_MASK));
-        assert (u_dut.fetch_index_r[ring] == ((consumer_r[ring] + RING_IDX_W'(dut_held[ring])) & RING_MASK));
-        assert (u_dut.ring_base_r[ring] == ring_base[ring][AXI_ADDR_W-1:DESC_LSB]);
+        assert (u_dut.u_fetch.fetch_index_r[ring] == ((consumer_r[ring] + RING_IDX_W'(dut_held[ring])) & RING_MASK));
+        assert (u_dut.u_fetch.ring_base_r[ring] == ring_base[ring][AXI_ADDR_W-1:DESC_LSB]);
         assert (SEQ_W'(dut_held[ring]) == held[ring] + SEQ_W'(desc_in_flight && engine_ring == 1'(ring)));
         assert (SEQ_W'(dut_held[ring]) <= pending[ring]);
         assert (
@@ -768,15 +770,15 @@ module kal_jobq_formal
       assert (
           low_slot == S_EMPTY || !(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK}) ||
               low_entry.kind == ENTRY_RESULT);
-      assert (u_dut.high_job_r.cand_count <= 7'(CAND_SMALL));
+      assert (u_dut.u_engine.high_job_r.cand_count <= 7'(CAND_SMALL));
       assert (
           !(high_slot inside {S_WAIT, S_LOCKED} || (engine_ring == 1'(RING_HIGH) &&
                                                        engine inside {E_CAND, E_MATCH, E_DECIDE, E_SRCH})) ||
-              high_entry.attempts == ATT_COUNT_W'(u_dut.high_job_r.cand_count));
+              high_entry.attempts == ATT_COUNT_W'(u_dut.u_engine.high_job_r.cand_count));
 
       // Result writer
       assert (!wr_busy || (wr_entry.index == consumer_r[wr_entry.ring]));
-      assert (!wr_busy || u_dut.wrote_high_r == (wr_entry.ring == 1'(RING_HIGH)));
+      assert (!wr_busy || u_dut.u_engine.wrote_high_r == (wr_entry.ring == 1'(RING_HIGH)));
       assert (
           wr_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR} &&
                       high_entry.kind inside {ENTRY_RESULT, ENTRY_FETCH_ERROR} &&
@@ -878,7 +880,7 @@ module kal_jobq_formal
   logic                      wrote_high;
   logic [       BOUND_W-1:0] low_turn;  // the low slot job may take the writer before the high slot job
 
-  assign wrote_high = u_dut.wrote_high_r;
+  assign wrote_high = u_dut.u_engine.wrote_high_r;
 
   assign read_bursts = (rd_ar_left == '0) ? 3'd0 : (rd_ar_left > 6'(u_dut.u_rd.ar_beats)) ? 3'd2 : 3'd1;
   assign read_left = (rd_r_left == '0) ? '0 : BOUND_W'(read_bursts) * BOUND_W'(HANDSHAKE) - BOUND_W'(ar_wait_r) +
@@ -953,7 +955,7 @@ module kal_jobq_formal
   assign low_on_engine = engine != E_IDLE && engine_ring == 1'(RING_LOW);
   assign high_before_wait = high_slot == S_WAIT ||
       (high_slot == S_ENGINE && engine inside {E_DESC, E_CHECK, E_CAND, E_MATCH, E_DECIDE});
-  assign wait_left = (u_dut.lock_grant || lock_stale_r) ? BOUND_W'(1) : BOUND_W'(WAIT_LEFT_MAX) - BOUND_W'(wait_time_r);
+  assign wait_left = (u_dut.u_engine.lock_grant || lock_stale_r) ? BOUND_W'(1) : BOUND_W'(WAIT_LEFT_MAX) - BOUND_W'(wait_time_r);
 
   // Final low-ring job, timed from its first final cycle, in the slot and then in the writer
   logic [TIMER_W-1:0] low_final_time_r;
@@ -964,8 +966,8 @@ module kal_jobq_formal
       low_final_time_r <= '0;
       low_write_time_r <= '0;
     end else begin
-      low_final_time_r <= (low_slot == S_FINAL && !u_dut.low_accept) ? low_final_time_r + 1'b1 : '0;
-      if (u_dut.low_accept) low_write_time_r <= low_final_time_r + 1'b1;
+      low_final_time_r <= (low_slot == S_FINAL && !u_dut.u_engine.low_accept) ? low_final_time_r + 1'b1 : '0;
+      if (u_dut.u_engine.low_accept) low_write_time_r <= low_final_time_r + 1'b1;
       else if (wr_busy && wr_entry.ring == 1'(RING_LOW)) low_write_time_r <= low_write_time_r + 1'b1;
       else low_write_time_r <= '0;
     end
@@ -973,7 +975,7 @@ module kal_jobq_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n || high_slot != S_WAIT) low_in_wait_r <= 1'b0;
-    else if (u_dut.fetch_low) low_in_wait_r <= 1'b1;
+    else if (u_dut.u_engine.fetch_low) low_in_wait_r <= 1'b1;
   end
 
   always_comb begin
@@ -1103,7 +1105,7 @@ module kal_jobq_formal
 
   // Writer turns ahead of a final low-ring job, with a high-ring record already in the writer counted as one
   assign low_behind = (low_final_r ? low_behind_r : 2'(wr_busy && wr_entry.ring == 1'(RING_HIGH))) +
-      2'(u_dut.high_accept);
+      2'(u_dut.u_engine.high_accept);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1113,7 +1115,7 @@ module kal_jobq_formal
     end else begin
       low_final_r  <= low_slot == S_FINAL;
       low_behind_r <= (low_slot == S_FINAL && low_behind != '1) ? low_behind : low_behind_r;
-      if (u_dut.low_accept) low_next_r <= low_behind == 2'd1 && high_slot == S_FINAL;
+      if (u_dut.u_engine.low_accept) low_next_r <= low_behind == 2'd1 && high_slot == S_FINAL;
       else if (job_retire || fetch_error) low_next_r <= 1'b0;
     end
   end
@@ -1153,6 +1155,6 @@ module kal_jobq_formal
                             arlock, arcache, arprot, arqos, busy, running, job_deadline, job_cycles,
                             job_result_error, job_result_error_addr, fetch_error_addr, wait_start, wait_stop,
                             lock_slot, srch_bank, srch_bank_cces, srch_cand_entry, srch_deadline, srch_abort,
-                            srch_rec_idx, srch_hit_idx, uci_a, uci_e, uci_log2_n, uci_pay_word, i_rresp};
+                            srch_rec_idx, srch_hit_idx, uci_a, uci_e, uci_two_blocks, uci_log2_n, uci_pay_word, i_rresp};
 
 endmodule

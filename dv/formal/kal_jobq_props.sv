@@ -273,12 +273,12 @@ bind kal_jobq kal_jobq_props u_kal_jobq_props (
     .record_busy        (u_wr.busy_r),
     .record_ring        (u_wr.entry_r.ring),
     .offer_ring         (wr_entry.ring),
-    .low_final          (low_r == SLOT_FINAL),
-    .desc_start         (rd_start && engine_nxt == ENG_DESC),
-    .desc_ring          (engine_ring_nxt),
+    .low_final          (u_engine.low_r == SLOT_FINAL),
+    .desc_start         (ring_fetch != '0),
+    .desc_ring          (ring_fetch[RING_LOW]),
     .desc_addr          (rd_addr),
     .entry_index        (u_wr.entry_r.index),
     .entry_result_addr  (u_wr.entry_r.result_addr),
     .entry_tag          (u_wr.entry_r.tag),
-    .slot_index         (high_entry_r.index)
+    .slot_index         (u_engine.high_entry_r.index)
 );

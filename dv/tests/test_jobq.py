@@ -16,7 +16,7 @@ HIGH, LOW = 0, 1
 
 # CODES OF THE SPECIFICATION
 MODE_PDCCH, MODE_PBCH, MODE_UCI = 1, 2, 3
-JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED, JOB_UNSUPPORTED = range(6)
+JOB_OK, JOB_MALFORMED, JOB_STALE_SLOT, JOB_AXI_ERROR, JOB_ABORTED = range(5)
 ATT_HIT, ATT_DUPLICATE, ATT_NO_HIT, ATT_EARLY_STOP, ATT_GATED = range(5)
 ATT_SKIPPED, ATT_ABORTED = 8, 9
 ATT_STATUSES = 11
@@ -51,16 +51,25 @@ def uci_k(a):
     return a + (6 if a <= 19 else 11)
 
 
+def uci_block(a, e):
+    """C, and K and E of one code block, of a UCI descriptor whose A passes."""
+    if a >= 1013 or (a >= 360 and e >= 1088):
+        return 2, (a + (a & 1)) // 2 + 11, e // 2
+    return 1, uci_k(a), e
+
+
 def uci_checks(a, e, n):
-    """Job status of a UCI descriptor by the malformed and segmentation rules."""
+    """Job status of a UCI descriptor by the malformed rules."""
     if not 12 <= a <= 1706:
         return JOB_MALFORMED
-    if a >= 1013 or (a >= 360 and e >= 1088):
-        return JOB_UNSUPPORTED
-    k_pc = uci_k(a) + (3 if a <= 19 else 0)
-    if e < k_pc or e > 8192:
+    blocks, k, _ = uci_block(a, e)
+    if blocks == 2:
+        e_min, n_min = 2 * k, k
+    else:
+        e_min = n_min = k + (3 if a <= 19 else 0)
+    if e < e_min or e > 8192:
         return JOB_MALFORMED
-    if n != 0 and (n not in (32, 64, 128, 256, 512, 1024) or n < k_pc):
+    if n != 0 and (n not in (32, 64, 128, 256, 512, 1024) or n < n_min):
         return JOB_MALFORMED
     return JOB_OK
 
@@ -70,16 +79,23 @@ def ceil_log2(value):
 
 
 def uci_log2_n(a, e, n):
+    """log2 N of each code block."""
     if n:
         return n.bit_length() - 1
-    k = uci_k(a)
+    _, k, e = uci_block(a, e)
     log_e = ceil_log2(e)
     n1 = log_e - 1 if 8 * e <= 9 * (1 << (log_e - 1)) and 16 * k < 9 * e else log_e
     return max(5, min(n1, ceil_log2(8 * k), 10))
 
 
-def header_bytes(tag, status, mode, attempts, hits, counts, cycles, e=0, n=0):
-    return struct.pack("<IBBBB11BxIHH4x", tag, status, mode, attempts, hits, *counts, cycles, e, n)
+def uci_fields(a, e, n=0):
+    """E, N, BLOCKS and K of the result header of a UCI job with status OK."""
+    blocks, k, e_block = uci_block(a, e)
+    return {"e": e_block, "n": 1 << uci_log2_n(a, e, n), "blocks": blocks, "k": k}
+
+
+def header_bytes(tag, status, mode, attempts, hits, counts, cycles, e=0, n=0, blocks=0, k=0):
+    return struct.pack("<IBBBB11BxIHHBxH", tag, status, mode, attempts, hits, *counts, cycles, e, n, blocks, k)
 
 
 def skipped_counts(attempts):
@@ -232,7 +248,8 @@ class Encoder:
             assert self.idle, "UCI start while the previous packet is active"
             self.busy = True
             self.job = {"a": int(dut.o_uci_a.value), "e": int(dut.o_uci_e.value),
-                        "log2_n": int(dut.o_uci_log2_n.value), "words": [], "start_cycle": self.env.cycle}
+                        "two_blocks": int(dut.o_uci_two_blocks.value), "log2_n": int(dut.o_uci_log2_n.value),
+                        "words": [], "start_cycle": self.env.cycle}
             self.started.append(self.job)
             self.idx = 0
             self.remaining = 40 + self.env.rng.randrange(20)
@@ -243,6 +260,8 @@ class Encoder:
             self.busy = False
             self.job["aborted"] = True
             return
+        for name in ("a", "e", "two_blocks", "log2_n"):
+            assert int(getattr(dut, f"o_uci_{name}").value) == self.job[name], f"o_uci_{name} changed during the job"
         nwords = (self.job["a"] + 63) // 64
         if self.idx > 0 and len(self.job["words"]) < self.idx:
             self.job["words"].append(int(dut.o_uci_pay_word.value))
@@ -446,6 +465,8 @@ class Env:
                 self.steps[ring] += 1
         retire = int(dut.o_job_retire.value)
         fetch_error = int(dut.o_fetch_error.value)
+        if retire and int(dut.o_job_status.value) > JOB_ABORTED:
+            self.errors.append(f"reserved job status {int(dut.o_job_status.value)} at cycle {self.cycle}")
         if retire:
             self.retired.append({"ring": int(dut.o_job_ring.value), "status": int(dut.o_job_status.value),
                                  "deadline": int(dut.o_job_deadline.value), "cycles": int(dut.o_job_cycles.value),
@@ -582,8 +603,8 @@ def check_decode_result(env, job, tag, mode, result, retired):
     assert retired["cycles"] > 0
 
 
-def check_header_only(env, tag, status, mode, result, attempts=0, e=0, n=0, cycles=0):
-    expected = header_bytes(tag, status, mode, attempts, 0, skipped_counts(attempts), cycles, e, n)
+def check_header_only(env, tag, status, mode, result, attempts=0, e=0, n=0, blocks=0, k=0, cycles=0):
+    expected = header_bytes(tag, status, mode, attempts, 0, skipped_counts(attempts), cycles, e, n, blocks, k)
     expected += b"".join(bytes([ATT_SKIPPED]) + bytes(15) for _ in range(attempts))
     got = env.ram.read(result, len(expected))
     assert got == expected, f"result of tag {tag:#x}: {got.hex()} expected {expected.hex()}"
@@ -644,9 +665,8 @@ async def jobq_every_mode(dut):
         shortest, longest = job["end_cycle"] + 1 - payload_read, job["end_cycle"] + 1 - descriptor
         assert shortest <= retired["cycles"] <= longest, f"UCI job {index}: CYCLES {retired['cycles']}, the " \
             f"payload read and the descriptor read were {shortest} and {longest} cycles before the encoder's done pulse"
-    check_header_only(env, 0xB1, JOB_OK, MODE_UCI, 0x43000, e=1000, n=1 << uci_log2_n(300, 1000, 0),
-                      cycles=low[0]["cycles"])
-    check_header_only(env, 0xB2, JOB_OK, MODE_UCI, 0x44000, e=21, n=32, cycles=low[1]["cycles"])
+    check_header_only(env, 0xB1, JOB_OK, MODE_UCI, 0x43000, **uci_fields(300, 1000), cycles=low[0]["cycles"])
+    check_header_only(env, 0xB2, JOB_OK, MODE_UCI, 0x44000, e=21, n=32, blocks=1, k=18, cycles=low[1]["cycles"])
     assert all(r["status"] == JOB_OK for r in env.retired) and low[0]["cycles"] > 0
     assert env.steps == {HIGH: 3, LOW: 2} and not env.fetch_errors
     env.finish_checks()
@@ -693,13 +713,76 @@ async def jobq_malformed(dut):
     for ring in (HIGH, LOW):
         assert [r["status"] for r in got[ring]] == [e[1] for e in expected[ring]], f"ring {ring} statuses"
         for (tag, status, mode, result, desc), retired in zip(expected[ring], got[ring]):
-            if status in (JOB_MALFORMED, JOB_UNSUPPORTED):
+            if status == JOB_MALFORMED:
                 check_header_only(env, tag, status, mode, result)
             elif ring == LOW:
                 a, e, n = struct.unpack("<HHH", desc[24:30])
-                check_header_only(env, tag, status, mode, result, e=e, n=1 << uci_log2_n(a, e, n),
+                check_header_only(env, tag, status, mode, result, **uci_fields(a, e, n),
                                   cycles=retired["cycles"])
     assert len(env.search.jobs) == 3
+    env.finish_checks()
+
+
+@cocotb.test()
+async def jobq_two_blocks(dut):
+    """UCI jobs at the bounds of the two-block decision and of its checks run in ring order, each with its block fields
+    on the encoder port and in the result header, and the ring goes on after every MALFORMED job."""
+    env = await start(dut, seed=25, size=6)
+    payload = random.Random(25).randbytes(27 * 8)
+    env.ram.write(0x30000, payload)
+
+    # A, E, N, then the status with BLOCKS, K, E and N of one block worked out by hand from the specification
+    cases = [
+        (359, 1087, 0, JOB_OK, 1, 370, 1087, 1024),
+        (359, 1088, 0, JOB_OK, 1, 370, 1088, 1024),
+        (360, 1087, 0, JOB_OK, 1, 371, 1087, 1024),
+        (360, 1088, 0, JOB_OK, 2, 191, 544, 512),
+        (1012, 1087, 0, JOB_OK, 1, 1023, 1087, 1024),
+        (1012, 1088, 0, JOB_OK, 2, 517, 544, 1024),
+        (1013, 1087, 0, JOB_OK, 2, 518, 543, 1024),
+        (361, 1091, 0, JOB_OK, 2, 192, 545, 512),
+        (1013, 1035, 0, JOB_MALFORMED, 0, 0, 0, 0),
+        (1013, 1036, 0, JOB_OK, 2, 518, 518, 1024),
+        (1013, 1030, 0, JOB_MALFORMED, 0, 0, 0, 0),
+        (1706, 1727, 0, JOB_MALFORMED, 0, 0, 0, 0),
+        (1706, 1728, 0, JOB_OK, 2, 864, 864, 1024),
+        (1003, 2000, 512, JOB_MALFORMED, 0, 0, 0, 0),
+        (1001, 2000, 512, JOB_OK, 2, 512, 1000, 512),
+        (491, 1088, 256, JOB_MALFORMED, 0, 0, 0, 0),
+        (490, 1088, 256, JOB_OK, 2, 256, 544, 256),
+        (1020, 2000, 1024, JOB_OK, 2, 521, 1000, 1024),
+        (1013, 2000, 1024, JOB_OK, 2, 518, 1000, 1024),
+        (1706, 8193, 0, JOB_MALFORMED, 0, 0, 0, 0),
+        (1706, 8192, 0, JOB_OK, 2, 864, 4096, 1024),
+        (1500, 9000, 1024, JOB_MALFORMED, 0, 0, 0, 0),
+        (12, 21, 32, JOB_OK, 1, 18, 21, 32),
+    ]
+    for number, (a, e, n, status, blocks, k, e_block, n_block) in enumerate(cases):
+        assert uci_checks(a, e, n) == status, f"the model disagrees on the status of A {a}, E {e}, N {n}"
+        if status == JOB_OK:
+            fields = {"e": e_block, "n": n_block, "blocks": blocks, "k": k}
+            assert uci_fields(a, e, n) == fields, f"the model disagrees on the fields of A {a}, E {e}, N {n}"
+        env.post(LOW, uci_desc(0x700 + number, 0xB0000 + 0x1000 * number, 0x30000, a, e, n))
+    env.enable = 1
+    await env.drain(80000)
+
+    got = [r["status"] for r in env.retired]
+    assert got == [case[3] for case in cases], f"statuses {got}"
+    started = iter(env.encoder.started)
+    for number, ((a, e, n, status, blocks, k, e_block, n_block), retired) in enumerate(zip(cases, env.retired)):
+        tag, result = 0x700 + number, 0xB0000 + 0x1000 * number
+        if status != JOB_OK:
+            check_header_only(env, tag, status, MODE_UCI, result)
+            continue
+        job = next(started)
+        port = (job["a"], job["e"], job["two_blocks"], 1 << job["log2_n"])
+        assert port == (a, e, int(blocks == 2), n_block), f"A {a}, E {e}: encoder port {port}"
+        words = (a + 63) // 64
+        assert job["words"] == [int.from_bytes(payload[8 * w:8 * w + 8], "little") for w in range(words)]
+        check_header_only(env, tag, JOB_OK, MODE_UCI, result, e=e_block, n=n_block, blocks=blocks, k=k,
+                          cycles=retired["cycles"])
+    assert next(started, None) is None, "a MALFORMED job reached the encoder"
+    assert env.steps[LOW] == len(cases) and not env.fetch_errors
     env.finish_checks()
 
 
@@ -1195,7 +1278,7 @@ async def jobq_low_result_turn(dut):
     b_channel.pause = False
     await env.drain()
     assert uci["status"] == JOB_OK
-    check_header_only(env, 0x3FF, JOB_OK, MODE_UCI, 0xD0000, e=300, n=1 << uci_log2_n(100, 300, 0),
+    check_header_only(env, 0x3FF, JOB_OK, MODE_UCI, 0xD0000, **uci_fields(100, 300),
                       cycles=uci["cycles"])
     high = [r for r in env.retired if r["ring"] == HIGH]
     assert [r["status"] for r in high] == [JOB_MALFORMED] * high_jobs
@@ -1238,8 +1321,8 @@ async def jobq_high_result_turn(dut):
     for number, tag in enumerate(high_tags):
         check_header_only(env, tag, JOB_MALFORMED, MODE_PDCCH, 0xA0000 + 0x1000 * number)
     for number, tag in enumerate(low_tags):
-        check_header_only(env, tag, JOB_OK, MODE_UCI, 0xD0000 + 0x1000 * number, e=300,
-                          n=1 << uci_log2_n(100, 300, 0), cycles=env.retired[1 + 2 * number]["cycles"])
+        check_header_only(env, tag, JOB_OK, MODE_UCI, 0xD0000 + 0x1000 * number, **uci_fields(100, 300),
+                          cycles=env.retired[1 + 2 * number]["cycles"])
     env.finish_checks()
 
 
