@@ -234,6 +234,7 @@ module kal_top
   logic        [                 A_UCI_W-1:0]              uci_a;
   logic        [                     E_W-1:0]              uci_e;
   logic        [                 LOG_N_W-1:0]              uci_log2_n;
+  logic                                                    uci_two_blocks;
   logic                                                    uci_abort;
   logic        [kal_jobq_pkg::AXI_DATA_W-1:0]              uci_pay_word;
   logic        [               PAY_IDX_W-1:0]              uci_pay_idx;
@@ -338,6 +339,7 @@ module kal_top
       .o_uci_a                (uci_a),
       .o_uci_e                (uci_e),
       .o_uci_log2_n           (uci_log2_n),
+      .o_uci_two_blocks       (uci_two_blocks),
       .o_uci_abort            (uci_abort),
       .i_uci_pay_idx          (uci_pay_idx),
       .o_uci_pay_word         (uci_pay_word),
@@ -598,6 +600,7 @@ module kal_top
       .i_uci_a          (uci_a),
       .i_uci_e          (uci_e),
       .i_uci_log2_n     (uci_log2_n),
+      .i_uci_two_blocks (uci_two_blocks),
       .i_uci_abort      (uci_abort),
       .o_uci_pay_idx    (uci_pay_idx),
       .i_uci_pay_word   (uci_pay_word),
