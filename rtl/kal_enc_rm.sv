@@ -35,10 +35,9 @@ module kal_enc_rm
   // BLOCK SIZE
   // Two code blocks take floor(E / 2) bits each, and an odd E ends the packet with one zero bit.
   logic [E_W-1:0] e_block;
-  logic           tail;
+  logic           tail_r;
 
   assign e_block = i_two_blocks ? i_e >> 1 : i_e;
-  assign tail    = i_two_blocks && i_e[0];
 
   // TRIANGLE SIDE
   // T is the smallest side with T (T + 1) / 2 >= E_r, found by a binary search over its seven bits.
@@ -146,7 +145,7 @@ module kal_enc_rm
 
   // The zero bit of an odd E is counted in after the last coded bit.
   assign packet_end = s3_valid_r && s3_last_r && final_r;
-  assign added      = s3_count_r + RM_LANE_W'(packet_end && tail);
+  assign added      = s3_count_r + RM_LANE_W'(packet_end && tail_r);
   assign merged     = pack_r | (PACK_W'(s3_bits_r) << fill_r);
   assign filled     = (FILL_W + 1)'(fill_r) + (FILL_W + 1)'(added);
   assign word_full  = s3_valid_r && filled[FILL_W];
@@ -164,6 +163,7 @@ module kal_enc_rm
       walk_r       <= 1'b0;
       final_r      <= 1'b0;
       second_r     <= 1'b0;
+      tail_r       <= 1'b0;
       column_r     <= '0;
       step_r       <= '0;
       span_r       <= '0;
@@ -192,6 +192,7 @@ module kal_enc_rm
       sized_r      <= 1'b0;
       go_pending_r <= 1'b0;
       second_r     <= 1'b0;
+      tail_r       <= i_two_blocks && i_e[0];
       fill_r       <= '0;
       wr_addr_r    <= '0;
       bits_done_r  <= '0;
