@@ -41,7 +41,7 @@ module kal_enc_rm
 
   // TRIANGLE SIDE
   // T is the smallest side with T (T + 1) / 2 >= E_r, found by a binary search over its seven bits.
-  logic [TRI_W-2:0] below_r;  // largest t with t (t + 1) / 2 < E
+  logic [TRI_W-2:0] below_r;  // largest t with t (t + 1) / 2 < E_r
   logic [      2:0] search_bit_r;
   logic             searching_r;
   logic             sized_r;
@@ -129,7 +129,7 @@ module kal_enc_rm
   // STAGE 4 WORD PACKING
   // The packer runs on across the two blocks, so block 1 starts in the word that holds the end of block 0.
   logic                  final_r;  // the walk is of the packet's last block
-  logic                  second_r;
+  logic                  second_r;  // the next walk is of block 1
   logic [    PACK_W-1:0] pack_r;
   logic [    FILL_W-1:0] fill_r;
   logic                  flush_r;
