@@ -1523,17 +1523,19 @@ and an unused-signal sink that synthesis removes, so every gate of the block is 
 UCI encoder (kal_enc)
 ---------------------
 
-kal_enc turns one UCI job from kal_jobq into a buffered packet of E coded
-bits and then streams it out on ``m_axis_uci``. It is split into kal_enc_crc
-(CRC attach and the bit stream for placement), kal_enc_polar (u vector with PC
-bits and the polar transform), kal_enc_rm (rate matching, channel interleaver
-and buffer writes) and kal_enc_out (output buffer and stream). kal_enc holds
-the job parameters, requests the construction from kal_cons and sequences the
-other units. Sizes live in kal_enc_pkg.
+kal_enc turns one UCI job from kal_jobq into a buffered packet of E coded bits,
+encoded as one code block or as two, and then streams it out on ``m_axis_uci``.
+It is split into kal_enc_crc (CRC attach and the bit stream for placement),
+kal_enc_polar (u vector with PC bits and the polar transform), kal_enc_rm (rate
+matching, channel interleaver and buffer writes) and kal_enc_out (output buffer
+and stream). kal_enc holds the job parameters, requests the construction from
+kal_cons and sequences the other units. Sizes live in kal_enc_pkg.
 
-A job runs through three phases and a drain. The job retires with
-``o_uci_done`` at the end of MATCH, and the drain of the packet overlaps
-nothing else in the encoder.
+A job runs through three phases and a drain. A two-block job runs PREPARE
+and ENCODE once for each block, and the rate matching of block 0 overlaps the
+PREPARE of block 1 (section Two code blocks). The job retires with
+``o_uci_done`` at the end of the last MATCH, and the drain of the packet
+overlaps nothing else in the encoder.
 
 .. list-table:: Encoder phases
    :header-rows: 1
@@ -1543,8 +1545,9 @@ nothing else in the encoder.
      - Work
      - Cycles
    * - PREPARE
-     - CRC pass over the payload, and in parallel the kal_cons build and the size of the channel interleaver triangle
-     - ceil(A / 32) for the CRC, up to 132 for the build
+     - CRC pass over the block's payload bits, and for the first block in parallel the kal_cons build and the size of
+       the channel interleaver triangle
+     - one per 32 payload bits for the CRC, up to 132 for the build
    * - ENCODE
      - Placement of c and the PC bits into u, one chunk of 32 positions per cycle, then log2 N butterfly stages
      - N / 32 + log2 N, plus a few cycles of start-up
@@ -1563,27 +1566,34 @@ through a two-entry FIFO into a 96-bit window, and consumers take from the
 bottom of the window. The window is filled whenever at most 32 bits remain
 in it, so it never starves a consumer taking 32 bits per cycle.
 
-The CRC pass takes 32 bits per cycle. The CRC starts from zero, so leading
-zeros leave it unchanged, and we preload the window with
-(32 - A mod 32) mod 32 zeros so that the payload ends on a chunk boundary.
-The pass then needs no partial step. CRC-6 and CRC-11 are both unrolled over
-32 bits and selected by A. Both come from one tap function of the generator
-polynomial and width, so the CRC-6 runs in the low six bits of the 11-bit
-state. Each next-state bit is the parity of its taps over the chunk and the
-state, because the serial form maps to a chain of about 30 XOR gates.
+The CRC pass takes 32 bits per cycle. The CRC starts from zero, so leading zeros
+leave it unchanged, and we preload the window with zeros so that the block's
+last payload bit ends a chunk. The pass then needs no partial step. CRC-6 and
+CRC-11 are both unrolled over 32 bits and selected by A. Both come from one tap
+function of the generator polynomial and width, so the CRC-6 runs in the low six
+bits of the 11-bit state. Each next-state bit is the parity of its taps over the
+chunk and the state, because the serial form maps to a chain of about 30 XOR
+gates.
 
 The second pass streams c_0 to c_(K-1) for placement. Each payload word is
-re-read, bits at or past A are replaced by the CRC bits (CRC bit k, the
-coefficient of x^(L-1-k), goes to c_(A+k)), and bits past K are zero.
+re-read, bits past the block's last payload bit are replaced by the CRC bits
+(CRC bit k, the coefficient of x^(L-1-k), goes to c_(K-L+k)), and bits past K
+are zero. The bounds of the block within a word are worked
+out when the word's read is issued and are registered with it, so the word is
+masked and the CRC bits are shifted in with small decoders when it arrives. With
+the position compares in the word's cycle, that path had +1.6 ns of setup slack
+at LOG_N_MAX = 9.
 
 Construction
 ~~~~~~~~~~~~
 
-kal_enc asks kal_cons for K = A + 6 or A + 11, E, log2 N, n_PC, n_PC^wm and no
-CRC interleaving. The build is issued once kal_cons is not busy, and the swap
-follows ``o_built``. Placement starts in the cycle after the swap, when the new
-tables are current, and only after the CRC pass is done. kal_enc uses only
-the frozen and PC masks, where PC positions are also marked frozen.
+kal_enc asks kal_cons for the K and E of one code block, log2 N, n_PC, n_PC^wm
+and no CRC interleaving. That is K = A + 6 or A + 11 and E for one block, and
+K_r and E_r with n_PC = 0 for two blocks, which share one build. The build is
+issued once kal_cons is not busy, and the swap follows ``o_built``. Placement
+starts in the cycle after the swap, when the new tables are current, and only
+after the CRC pass is done. kal_enc uses only the frozen and PC masks, where PC
+positions are also marked frozen.
 
 Placement and PC bits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1637,7 +1647,8 @@ Each valid lane then maps k to the codeword index. Bit selection gives
 n = (k + N - E) mod N under puncturing and k mod N otherwise, which covers
 repetition and shortening alike. The sub-block interleaver of clause 5.4.1.1
 gives J(n) = P(n div (N / 32)) N / 32 + n mod (N / 32), where the division is
-a shift by log2 N - 5. A 1,024-to-1 multiplexer per lane reads x[J(n)].
+a shift by log2 N - 5. A 1,024-to-1 multiplexer per lane reads x[J(n)]. For
+two code blocks, E stands for E_r throughout.
 
 A packer collects the bits of each cycle behind the bits left over from the
 previous cycle and writes a 32-bit word whenever one is complete. The last
@@ -1658,13 +1669,73 @@ backpressure. ``tlast`` and ``tkeep`` come from the beat count.
 accepted, and kal_jobq dispatches the next UCI job only then. A stalled
 consumer therefore holds only the buffer, and the decode jobs keep running.
 
+Two code blocks
+~~~~~~~~~~~~~~~
+
+kal_jobq raises ``i_uci_two_blocks`` with ``i_uci_start`` for a job that is
+segmented, and gives the packet's E and the log2 N of each block. kal_enc
+derives the block sizes itself.
+
+.. list-table:: Code block sizes
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Value
+     - One block
+     - Two blocks
+   * - K of each block
+     - A + 6 or A + 11
+     - ceil(A / 2) + 11
+   * - E of each block
+     - E
+     - E_r = floor(E / 2)
+   * - Payload of block 0
+     - a_0 to a_(A-1)
+     - a filler 0 for odd A, then a_0 to a_(floor(A/2)-1)
+   * - Payload of block 1
+     -
+     - a_(floor(A/2)) to a_(A-1)
+   * - CRC and PC bits
+     - CRC-6 with n_PC = 3, or CRC-11
+     - CRC-11 per block, n_PC = 0
+
+Block 0 runs PREPARE and ENCODE as a one-block job does. When its butterfly
+ends, the encoder goes back to PREPARE for block 1 and starts the CRC pass of
+block 1 while block 0 is rate matched. Both blocks use the one u register of
+kal_enc_polar, so the placement of block 1 starts only once the rate matcher
+has read the last codeword bit of block 0 (``o_x_busy`` of kal_enc_rm low) and
+the CRC of block 1 is done. An assertion checks that the u register is never
+written while the rate matcher still has bits of it to read. The tables of
+block 0 stay current, so block 1 needs no build.
+
+The filler of block 0 is one zero preloaded at the bottom of the window for
+the stream pass. The CRC pass needs no filler, because a leading zero leaves
+the CRC unchanged. Block 1 starts inside the payload word that holds
+a_(floor(A/2)). Its CRC pass reads from that word with the bits below the
+block cleared, and its stream pass first drops those bits from the window, up
+to 32 per cycle, before placement takes from it. Placement may meanwhile pass
+a chunk that is all frozen.
+
+The rate matcher is sized once per job from E_r, and it walks the triangle
+once per block. The packer is not flushed after block 0, so the word that
+holds packet bit E_r carries the last bits of block 0 and the first of block 1.
+For an odd E the last cycle of block 1 counts one extra zero bit, f_(E-1), and
+the flush writes it also when it starts a word of its own. The packet is E
+bits long in every case.
+
+The largest job, A = 1,706 and E = 8,192, is buffered 806 cycles after its
+start without backpressure (10.2 coded bits per cycle). Each block's column
+walk over a triangle of side 91 takes 295 cycles, and the placement and
+butterfly of block 1 add about 45 cycles between the two walks.
+
 Abort and reset
 ~~~~~~~~~~~~~~~
 
-``i_uci_abort`` stops every phase before MATCH ends and returns the encoder to
-idle without ``o_uci_done``, so no beat is sent. An abort in the cycle of
-``o_uci_done`` is ignored and the packet is sent. A build that kal_cons still
-runs at that point completes and is overwritten by the next build.
+``i_uci_abort`` stops every phase of every block before the last MATCH ends and
+returns the encoder to idle without ``o_uci_done``, so no beat is sent. An abort
+in the cycle of ``o_uci_done`` is ignored and the packet is sent. A build that
+kal_cons still runs at that point completes and is overwritten by the next
+build.
 
 A reset clears every control register. ``m_axis_uci_tvalid`` is gated by
 ``rst_n``, so no beat is offered in a reset cycle, and a packet cut by reset
@@ -1673,27 +1744,73 @@ ends without ``tlast``.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-Without backpressure, a job is buffered 118 to 200 cycles after its start for
-E up to about 1,100, mostly waiting for the construction. E = 4,096 takes 397
-cycles and E = 8,192 takes 678 cycles, of which 576 are the column walk
-(14.2 coded bits per cycle). Small E falls below 8 bits per cycle in MATCH,
-because the columns are shorter than 16 entries.
+Without backpressure, a one-block job is buffered 118 to 200 cycles after its
+start for E up to about 1,100, mostly waiting for the construction. E = 4,096
+takes 398 cycles and E = 8,192 takes 679 cycles, of which 576 are the column
+walk (14.2 coded bits per cycle). Small E falls below 8 bits per cycle in
+MATCH, because the columns are shorter than 16 entries.
+
+.. list-table:: Two-block jobs without backpressure
+   :header-rows: 1
+   :widths: 14 14 14 26 32
+
+   * - A
+     - E
+     - N
+     - Cycles to ``o_uci_done``
+     - Coded bits per cycle
+   * - 1,706
+     - 8,192
+     - 1,024
+     - 806
+     - 10.2
+   * - 1,013
+     - 8,192
+     - 1,024
+     - 759
+     - 10.8
+   * - 1,013
+     - 4,096
+     - 1,024
+     - 489
+     - 8.4
+   * - 361
+     - 2,000
+     - 1,024
+     - 301
+     - 6.6
+   * - 1,706
+     - 1,728
+     - 1,024
+     - 390
+     - 4.4
+   * - 360
+     - 1,088
+     - 512
+     - 247
+     - 4.4
+   * - 1,013
+     - 1,036
+     - 1,024
+     - 331
+     - 3.1
 
 Unit synthesis at the slow corner (``make synth-unit TOP=kal_enc``) gives
-44,416 cells and 0.638 mm2 without the buffer macro. Timed before placement
-at 96 MHz, the worst setup slack is +2.26 ns, on the rate-matching step
-counter of kal_enc_rm, and the 32-bit CRC step of kal_enc_crc has +6.6 ns. The hold paths from the packer into the buffer macro inputs fail by
-0.74 ns before layout and are left to hold repair in layout.
+44,715 cells and 0.642 mm2 without the buffer macro. Timed before placement at
+96 MHz, the worst setup slack is +2.62 ns, from the packer's stage valid of
+kal_enc_rm through the end of MATCH and the placement start into the mask fetch
+of kal_enc_polar. The hold paths from the packer into the buffer macro inputs
+fail by 0.74 ns before layout and are left to hold repair in layout.
 
-The parameter LOG_N_MAX of kal_enc (6 to 10, default 10) sets the largest
-code length it encodes. It sizes the u register and the butterfly, the chunk
-select of the mask fetch (2^LOG_N_MAX / 32 chunks) and the 2^LOG_N_MAX-to-1
-codeword select of each of the 16 rate-matching lanes. kal_enc_crc,
-kal_enc_out and the ports of kal_enc keep their size, and an assertion flags a
-job with log2 N above LOG_N_MAX. At LOG_N_MAX = 9 kal_enc has 27,860 cells with
-+4.06 ns of setup slack, from ``i_uci_start`` into the CRC words of kal_enc_crc
+The parameter LOG_N_MAX of kal_enc (6 to 10, default 10) sets the largest code
+length it encodes. It sizes the u register and the butterfly, the chunk select
+of the mask fetch (2^LOG_N_MAX / 32 chunks) and the 2^LOG_N_MAX-to-1 codeword
+select of each of the 16 rate-matching lanes. kal_enc_crc, kal_enc_out and the
+ports of kal_enc keep their size, and an assertion flags a job with log2 N above
+LOG_N_MAX. At LOG_N_MAX = 9 kal_enc has 28,075 cells with +3.74 ns of setup
+slack, from ``i_uci_two_blocks`` into the puncturing offset of kal_enc_rm
 (``make synth-unit TOP=kal_enc PARAMS="LOG_N_MAX=9"``). Before the lane count
-moved out of the walk's cycle, the step counter of kal_enc_rm had +2.41 ns there,
-and the first layout of kal_enc missed setup on it by 0.04 ns after global
-routing. A Yosys equivalence
-run proved the default build equal to the one without the parameter.
+moved out of the walk's cycle, the step counter of kal_enc_rm had +2.41 ns
+there, and the first layout of kal_enc missed setup on it by 0.04 ns after
+global routing. A Yosys equivalence run proved the default build equal to the
+one without the parameter.

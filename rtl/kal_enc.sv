@@ -10,7 +10,7 @@ module kal_enc
     input  logic                  i_uci_start,
     input  logic [   A_UCI_W-1:0] i_uci_a,
     input  logic [       E_W-1:0] i_uci_e,
-    input  logic [   LOG_N_W-1:0] i_uci_log2_n,     // of each code block
+    input  logic [   LOG_N_W-1:0] i_uci_log2_n,      // of each code block
     input  logic                  i_uci_two_blocks,
     input  logic                  i_uci_abort,
     output logic [ PAY_IDX_W-1:0] o_uci_pay_idx,

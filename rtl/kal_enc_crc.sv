@@ -91,7 +91,7 @@ module kal_enc_crc
   logic                                        inflight_r;
   logic   [     PAY_BIT_W-1:0]                 inflight_bits_r;
   logic   [    WORD_SHIFT-1:0]                 inflight_lo_r;
-  logic   [      BIT_OFFSET_W-1:0]                 inflight_hi_r;
+  logic   [  BIT_OFFSET_W-1:0]                 inflight_hi_r;
   logic   [    FIFO_DEPTH-1:0][PAY_WORD_W-1:0] fifo_word_r;
   logic   [    FIFO_DEPTH-1:0][ PAY_BIT_W-1:0] fifo_bits_r;
   logic   [  FIFO_COUNT_W-1:0]                 fifo_count_r;
@@ -120,14 +120,14 @@ module kal_enc_crc
   // PAYLOAD READS
   // A read is issued while the FIFO has room for it, and its word arrives in the next cycle. The block's bounds
   // within the word are taken at the issue, to keep the position compares out of the cycle of the word.
-  logic                                  issue;
-  logic                                  push;
-  logic [       N_W-1:0]                 req_base;
-  logic [       N_W-1:0]                 req_left;
-  logic [ PAY_BIT_W-1:0]                 req_bits;
-  logic [WORD_SHIFT-1:0]                 req_lo;
-  logic [       N_W:0]                   req_hi;
-  logic [  BIT_OFFSET_W-1:0]                 req_hi_offset;
+  logic                    issue;
+  logic                    push;
+  logic [         N_W-1:0] req_base;
+  logic [         N_W-1:0] req_left;
+  logic [   PAY_BIT_W-1:0] req_bits;
+  logic [  WORD_SHIFT-1:0] req_lo;
+  logic [           N_W:0] req_hi;
+  logic [BIT_OFFSET_W-1:0] req_hi_offset;
 
   assign issue = phase_r != PHASE_IDLE && req_idx_r < words_r && (32'(fifo_count_r) + 32'(inflight_r) < FIFO_DEPTH);
   assign push = inflight_r;

@@ -23,7 +23,7 @@ module kal_enc_tb
     output logic               o_uci_active,
     output logic               o_cons_build,
     output logic               o_cons_swap,
-    output logic               o_second_block,  // probe of the block under way
+    output logic               o_second_block,    // probe of the block under way
 
     output logic [OUT_WORD_W-1:0] m_axis_uci_tdata,
     output logic [OUT_KEEP_W-1:0] m_axis_uci_tkeep,

@@ -22,8 +22,7 @@ module kal_enc_cover
   enc_two_blocks_odd_e :
   cover property (@(posedge clk) disable iff (!rst_n) o_uci_done && two_blocks_r && e_r[0]);
   enc_block_inside_word :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    o_uci_done && two_blocks_r && e_block[OUT_BIT_W-1:0] != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) o_uci_done && two_blocks_r && e_block[OUT_BIT_W-1:0] != '0);
 endmodule
 
 bind kal_enc kal_enc_cover u_kal_enc_cover (
