@@ -1345,8 +1345,10 @@ async def jobq_backpressure(dut):
                               slot=rng.choice([1, 2]))
             ring = HIGH
         else:
-            a = rng.randrange(12, 1013)
-            e = rng.randrange(uci_k(a) + 3, 1088 if a >= 360 else 4000)
+            # Any A and E that pass, one or two code blocks
+            a, e = rng.randrange(12, 1707), rng.randrange(1, 8193)
+            while uci_checks(a, e, 0) != JOB_OK:
+                a, e = rng.randrange(12, 1707), rng.randrange(1, 8193)
             env.ram.write(0x30000 + 0x400 * number, rng.randbytes(27 * 8))
             desc = uci_desc(0x100 + number, 0x80000 + 0x2000 * number, 0x30000 + 0x400 * number, a, e)
             cands, ring = None, LOW
@@ -1366,6 +1368,16 @@ async def jobq_backpressure(dut):
         job = next(search_jobs)
         assert job.get("cand_read") == cands
         check_decode_result(env, job, tag, MODE_PDCCH, result, retired)
+    assert len(env.encoder.started) == len(expected[LOW])
+    kinds = [job["two_blocks"] for job in env.encoder.started]
+    assert 0 in kinds and 1 in kinds, f"code blocks of the UCI jobs {kinds}, the seed needs both kinds"
+    for (desc, _), retired, job in zip(expected[LOW], [r for r in env.retired if r["ring"] == LOW], env.encoder.started):
+        tag, result = int.from_bytes(desc[:4], "little"), struct.unpack("<Q", desc[8:16])[0]
+        a, e = struct.unpack("<HH", desc[24:28])
+        fields = uci_fields(a, e)
+        port = (job["a"], job["e"], job["two_blocks"] + 1, 1 << job["log2_n"])
+        assert port == (a, e, fields["blocks"], fields["n"]), f"A {a}, E {e}: encoder port {port}"
+        check_header_only(env, tag, JOB_OK, MODE_UCI, result, **fields, cycles=retired["cycles"])
     assert env.steps[HIGH] == len(expected[HIGH]) and env.steps[LOW] == len(expected[LOW])
     env.finish_checks()
 
