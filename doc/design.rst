@@ -1274,9 +1274,10 @@ CHECK registers A, the whole E, C, K and the log2 of an explicit N. For a
 descriptor with N = 0 the log2 is 0 until the next cycle, in which N is
 selected (section N selection of the specification, n_max = 10) from K and
 the E of one block, E_r = floor(E / 2) for two blocks. The selection thus
-starts from flops and stays off the descriptor decode. The payload read
-takes at least two cycles, so N is ready before ``o_uci_start``, and an
-assertion checks this.
+starts from flops and stays off the descriptor decode. The first payload
+beat arrives two cycles after CHECK at the earliest, so N is ready before
+``o_uci_start``. An assertion checks this, and the safety task of the proof
+proves it.
 
 .. list-table:: UCI job port to kal_enc
    :header-rows: 1

@@ -553,6 +553,10 @@ module kal_jobq_formal
       end
       assert (!(job_retire && fetch_error));
 
+      // A UCI job reaches kal_enc with its N selected
+      assert (!uci_start || (!u_dut.u_engine.low_select_r && uci_log2_n >= LOG_N_W'(LOG_N_MIN) &&
+                             uci_log2_n <= LOG_N_W'(LOG_N_MAX_UL)));
+
       // A retired job is its ring's head, and its record is written once and whole
       assert (
           !job_retire || (header[31:0] == head_tag && header[34:32] == job_status &&
@@ -702,6 +706,17 @@ module kal_jobq_formal
       assert (!(engine_ring == 1'(RING_LOW) && engine inside {E_DESC, E_CHECK, E_PAY}) || !drain_r);
       assert (
           aborting_r == u_dut.u_engine.aborting_r && (!u_dut.u_engine.high_abort_r || aborting_r) && (!u_dut.u_engine.low_abort_r || aborting_r));
+
+      // N selection of a UCI job, in the cycle after its check and before any payload beat
+      assert (!u_dut.u_engine.low_select_r || engine != E_PAY || rd_ar_left == rd_r_left);
+      assert (
+          !u_dut.u_engine.low_select_r || u_dut.u_engine.low_log2_n_r == '0 ||
+              (u_dut.u_engine.low_log2_n_r >= LOG_N_W'(LOG_N_MIN) &&
+               u_dut.u_engine.low_log2_n_r <= LOG_N_W'(LOG_N_MAX_UL)));
+      assert (
+          !(engine inside {E_PAY, E_ENC} && engine_ring == 1'(RING_LOW)) || u_dut.u_engine.low_select_r ||
+              (u_dut.u_engine.low_log2_n_r >= LOG_N_W'(LOG_N_MIN) &&
+               u_dut.u_engine.low_log2_n_r <= LOG_N_W'(LOG_N_MAX_UL)));
 
       // Read engine
       assert (rd_ar_left <= rd_r_left && 6'(read_owed_r) == rd_r_left - rd_ar_left);
@@ -1155,6 +1170,6 @@ module kal_jobq_formal
                             arlock, arcache, arprot, arqos, busy, running, job_deadline, job_cycles,
                             job_result_error, job_result_error_addr, fetch_error_addr, wait_start, wait_stop,
                             lock_slot, srch_bank, srch_bank_cces, srch_cand_entry, srch_deadline, srch_abort,
-                            srch_rec_idx, srch_hit_idx, uci_a, uci_e, uci_two_blocks, uci_log2_n, uci_pay_word, i_rresp};
+                            srch_rec_idx, srch_hit_idx, uci_a, uci_e, uci_two_blocks, uci_pay_word, i_rresp};
 
 endmodule
