@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles
 from kal_gls import CONTROL_FILE, LINT_WAIVERS, REPO, SEED, check_parameters, rtl_with_netlists, run_netlist
 import kal_sim
 from kal_model import job as J
-from kal_model.encoder import uci_pc_counts
+from kal_model.encoder import uci_layout, uci_pc_counts
 from kal_model.job import Candidate, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, check_uci_frame, junk, post_pdcch, run_and_check, \
@@ -58,15 +58,16 @@ async def pdcch_l8(dut):
 
 @cocotb.test()
 async def uci_crc11_crc6(dut):
-    """A CRC-11 UCI job and a CRC-6 job with PC bits, both channel interleaved, under backpressure on m_axis_uci,
-    each packet and result checked bit-exact against the model."""
+    """A CRC-11 UCI job, a CRC-6 job with PC bits and two jobs of two code blocks, under backpressure on
+    m_axis_uci, each packet and result checked bit-exact against the model."""
     env = await start_env(dut, seed=37, backpressure=0.3)
     rng = np.random.default_rng(37)
     board = Scoreboard(env)
 
     # (tag, A, E) with N from the selection rule
-    jobs = [(0x3101, 200, 700), (0x3102, 17, 250)]
+    jobs = [(0x3101, 200, 700), (0x3102, 17, 250), (0x3103, 361, 1089), (0x3104, 1013, 1036)]
     assert uci_pc_counts(200, 700) == (0, 0) and uci_pc_counts(17, 250) == (3, 1)
+    assert [uci_layout(a, e).blocks for _, a, e in jobs] == [1, 1, 2, 2]
     packets = []
     for tag, a, e in jobs:
         uci = UciJob(tag, random_payload(rng, a), e=e)
