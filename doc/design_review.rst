@@ -6,9 +6,10 @@ drafting and from the requirements and the plan alone. The review worked
 concrete cases through it and reported faults it could show. The table keeps
 each finding with its failing case, its severity, the fix or the reason for
 none, and the test or run that covers it. Rows S1 to S5 are cases the
-specification settles on its own, and they carry the same columns. R18 comes
-from a later review of the change of the winner from the lowest-index unfailed
-path to the best-metric one.
+specification settles on its own, and they carry the same columns. R17 and
+R18 come from a later review of the plan's two-block UCI encoding and of the
+change of the winner from the lowest-index unfailed path to the best-metric
+one.
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +103,11 @@ path to the best-metric one.
      - minor
      - kal_ram_1p registers the read data, so a bank read takes two cycles.
      - test_ram_wrappers.py (two-cycle read), macro read path timed by ``make synth-unit TOP=kal_llr_in``
+   * - R17
+     - Block 1 could overwrite block 0's codeword before it was rate matched. A = 361 and E = 1,088 give K_r = 192, E_r = 544 and N = 512, and block 0's rate matcher reads the single codeword register for 68 cycles (512 cycles at A = 1,013 and E = 8,192). If block 1's placement and butterfly started when block 0's butterfly ended, block 0's sent bits would be corrupted.
+     - serious
+     - Block 1's placement starts only after the rate matcher has read block 0's last codeword bit, and only block 1's CRC pass overlaps block 0's rate matching. An assertion in kal_enc states that the codeword register is never written while the rate matcher still has to read it.
+     - test_enc_blocks.py::boundary_sizes (A = 360 and 361 at E = 1,087 to 1,090, A = 1,012 and 1,013 at their smallest E and at 8,192, A = 1,706 at 8,192, bit for bit against the model, with the assertion live), test_top_uci_blocks.py::uci_blocks_sizes (the same sizes at the top)
    * - R18
      - L = 8, a failed path at PM 0, unfailed paths 3 and 5 at 3,990 and 4,020, and trailing frozen leaves that add 200 to path 3 and 140 to path 5. Both clip to 4,095, the tie goes to path 3, which is the worse one, and its absolute metric is understated at the gate and in the duplicate compare.
      - minor
