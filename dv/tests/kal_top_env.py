@@ -22,17 +22,32 @@ MEM_HIGH = 0x5A_0000_0000  # bits 39:22 of every address, so a dropped high bit 
 
 
 def read_header(path=HEADER):
-    """Object-like #define values of the register header, evaluated in order."""
+    """Object-like #define values of the register header, evaluated in order.
+
+    Continued lines are joined and comments removed first, as the preprocessor does, so a comment behind a value or
+    over several lines is never taken as part of it. A define without a body, such as the include guard, carries no
+    value and is passed over. Any other KAL_ define that does not evaluate to an integer raises, so a register the
+    tests rely on is never lost silently.
+    """
+    text = path.read_text().replace("\\\n", " ")
+    text = re.sub(r"/\*.*?\*/|//[^\n]*", lambda m: " " if m.group(0).startswith("/*") else "", text, flags=re.S)
     values = {}
-    for name, body in re.findall(r"^#define\s+KAL_(\w+)\s+(.+?)\s*$", path.read_text(), re.M):
-        if "(" in name:
+    for line in text.splitlines():
+        match = re.match(r"\s*#\s*define\s+KAL_(\w+)(\(?)(.*)$", line)
+        if not match or match.group(2):
             continue
-        expression = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", body)
-        expression = re.sub(r"\bKAL_(\w+)\b", lambda m: str(values[m.group(1)]), expression)
+        name, body = match.group(1), match.group(3).strip()
+        if not body:
+            continue
+        expression = re.sub(r"\b(0[xX][0-9A-Fa-f]+|\d+)[uUlL]+\b", r"\1", body)
         try:
-            values[name] = int(eval(expression, {"__builtins__": {}}))
-        except (SyntaxError, NameError, KeyError):
-            continue
+            expression = re.sub(r"\bKAL_(\w+)\b", lambda m: str(values[m.group(1)]), expression)
+            value = eval(expression, {"__builtins__": {}})
+        except Exception as error:
+            raise ValueError(f"{path.name}: #define KAL_{name} {body} does not evaluate ({error!r})") from None
+        if not isinstance(value, int):
+            raise ValueError(f"{path.name}: #define KAL_{name} {body} is {value!r}, not an integer")
+        values[name] = value
     return values
 
 
