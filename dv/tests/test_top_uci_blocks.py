@@ -342,6 +342,8 @@ async def uci_blocks_abort(dut):
             env.uci.pause = False
         await drain(env)
         outcomes.append((effect, status))
+        if await env.read("STATUS"):
+            env.mismatches.append(f"{label}: STATUS 0x{await env.read('STATUS'):x} once every job has retired")
         cocotb.log.info(f"{label}: takes effect at {effect}, job status {status}")
 
         if status == J.JOB_ABORTED:
@@ -349,6 +351,11 @@ async def uci_blocks_abort(dut):
             job.bits = None
             if len(env.uci_packets) != packets or len(env.offers) != offers:
                 env.mismatches.append(f"{label}: ABORTED, but a beat was offered at {env.offers[offers:][:1]}")
+            cycles = J.unpack_result(env.read_result(job.result_addr))["cycles"]
+            written = env.result_cycle(job, start) - start
+            if not 0 < cycles <= written:
+                env.mismatches.append(f"{label}: ABORTED after its start with CYCLES {cycles}, result written "
+                                      f"{written} cycles after the start")
         elif status != J.JOB_OK:
             env.mismatches.append(f"{label}: job status {status}, neither ABORTED nor OK")
         if effect <= span["read_end"] + encode - 4 and status != J.JOB_ABORTED:
