@@ -236,7 +236,7 @@ async def uci_blocks_malformed(dut):
     rng = np.random.default_rng(1103)
     env.uci.set_pause_generator(None)
     env.uci.pause = False
-    await env.write("IRQ_ENABLE", REGS["IRQ_ALL"])
+    await env.write("IRQ_ENABLE", REGS["IRQ_ALL"] | RESERVED_IRQ)
     await env.enable()
     for c, (a, e, n) in enumerate(MALFORMED_CASES):
         job = await post(env, 0xB300 + c, a, e, n, rng)
