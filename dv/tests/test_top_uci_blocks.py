@@ -140,8 +140,8 @@ def payload_end(env, job, start):
 def check_header(env, job):
     """E, N, BLOCKS, reserved and K of the header from the specification's rules, CYCLES 0 for a job that never
     started."""
-    got = J.unpack_result(env.read_result(job.result_addr))
     raw = env.read_result(job.result_addr)
+    got = J.unpack_result(raw)
     fields = (int.from_bytes(raw[24:26], "little"), int.from_bytes(raw[26:28], "little"), raw[28], raw[29],
               int.from_bytes(raw[30:32], "little"))
     d = J.parse_descriptor(job.raw)
