@@ -20,6 +20,7 @@ LOW_SIZE = 6
 RESERVED_IRQ = 1 << 10  # former UNSUPPORTED cause
 RESERVED_COUNTER = 0x0E0
 LARGEST = (1706, 8192)
+SINGLE = (359, 4096)  # one block at the N = 1,024 and E_r of the largest job
 FOLLOW = (361, 1091)  # block boundary at bit 1 of beat 17
 
 # SPECIFICATION
@@ -262,12 +263,12 @@ async def uci_blocks_malformed(dut):
 # ABORT
 
 
-async def measure(env, rng, tag):
-    """Runs the largest job with STATUS polled from its start. Returns the job and its timing at the ports: the first
-    payload read, the last one, the last STATUS read without UCI_ACTIVE, the first with it, the first beat offered
-    and the last beat."""
+async def measure(env, rng, tag, size=LARGEST):
+    """Runs a job, the largest unless told, with STATUS polled from its start. Returns the job and its timing at the
+    ports: the first payload read, the last one, the last STATUS read without UCI_ACTIVE, the first with it, the first
+    beat offered and the last beat."""
     offers = len(env.offers)
-    job = await post(env, tag, *LARGEST, rng=rng, label=f"UCI A={LARGEST[0]} E={LARGEST[1]} timed")
+    job = await post(env, tag, *size, rng=rng, label=f"UCI A={size[0]} E={size[1]} timed")
     start = await job_start(env, job)
     before = start
     while True:
@@ -321,9 +322,17 @@ async def uci_blocks_abort(dut):
     encode = timing["before"] - timing["read_end"]
     assert encode > 100, f"encoding takes {encode} cycles from the last payload read to the packet buffered"
 
+    # Block 1 ends the encoding. Its length is taken as the shorter of half the encoding and one block encoded alone
+    # at the N and E_r of each block of the largest job.
+    _, single = await measure(env, rng, 0xB401, SINGLE)
+    block = single["before"] - single["read_end"]
+    block_one = span["before"] - min(block, encode // 2)
+    cocotb.log.info(f"encoding {encode} cycles, one block of A={SINGLE[0]} E={SINGLE[1]} {block} cycles, block 1 "
+                    f"taken from {block_one} cycles after the start")
+
     # (offset from the start, tready held until the abort is complete)
-    points = [(1, False)]
-    points += [(span["read_end"] + int(f * encode), False) for f in (0.25, 0.55, 0.7, 0.85, 0.95)]
+    points = [(1, False), (span["read_end"] + encode // 4, False)]
+    points += [(block_one + int(f * (span["before"] - block_one)), False) for f in (0.1, 0.4, 0.7, 0.95)]
     points += [(span["buffered"] + 8, True), (span["offer"] + 100, False)]
     outcomes = []
     for p, (offset, hold) in enumerate(points):
@@ -370,11 +379,9 @@ async def uci_blocks_abort(dut):
         await drain(env)
     check_all(env)
 
-    # Two equal blocks are encoded one after the other, so block 1 takes the second half of the encoding.
-    in_block_one = [effect for effect, status in outcomes
-                    if status == J.JOB_ABORTED and effect > span["read_end"] + encode // 2]
+    in_block_one = [effect for effect, status in outcomes if status == J.JOB_ABORTED and effect > block_one]
     if len(in_block_one) < 2:
-        env.mismatches.append(f"only {len(in_block_one)} aborts ended the job in the second half of its encoding: "
+        env.mismatches.append(f"only {len(in_block_one)} aborts ended the job after {block_one} cycles, in block 1: "
                               f"{outcomes}")
     env.finish()
 
