@@ -23,9 +23,11 @@ every unit netlist leaves reset from X and runs the PDCCH job in kal_top.
 - PDCCH blind search of up to 48 candidates per job against up to eight RNTIs, with per-candidate checks, duplicate
   hits from nested candidates settled at the end of the job, and a shadow rule against DCIs of other terminals whose
   RNTI is close to ours.
-- PBCH decode with payload descrambling and de-interleaving, and UCI encode of one code block (CRC-6 with PC bits or
-  CRC-11, rate matching with the channel interleaver) into an 8,192-bit buffer drained onto a 32-bit AXI4-Stream. A
-  UCI payload that needs code-block segmentation (A >= 1,013, or A >= 360 with E >= 1,088) ends UNSUPPORTED.
+- PBCH decode with payload descrambling and de-interleaving, and UCI encode (CRC-6 with PC bits or CRC-11, rate
+  matching with the channel interleaver) into an 8,192-bit buffer drained onto a 32-bit AXI4-Stream. Every polar-coded
+  UCI payload of 3GPP TS 38.212 with A from 12 to 1,706 and E up to 8,192 is encoded. A payload that needs code-block
+  segmentation (A >= 1,013, or A >= 360 with E >= 1,088) is encoded as two code blocks, each with its own CRC-11,
+  through one codeword register, and the two blocks are concatenated in one packet.
 - List size 8, 4 or 2 per job, N from 32 to 512 for decode and up to 1,024 for encode, repetition, puncturing and
   shortening, all selected at run time in one design.
 - Slot ingest into two SRAM banks with per-CCE erasure flags and per-candidate normalization to 6-bit sign-magnitude.
@@ -158,7 +160,6 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - The `$isunknown` assertions on the read data of kal_ram_1p, kal_ram_2p, kal_regarray, kal_tree and kal_rrec cannot fire in Verilator, which is two-state, so unknown SRAM data is checked only by the gate-level reset run on Icarus.
 - kal_srch starts a construction build for each candidate before its read-out verdict, so an ALL_ZERO or ERASED candidate holds back the next prepare for up to one build (about 133 cycles).
 - kal_srch_rec counts the statuses and lists the hits of a job in one pass over its 48 records, so a job's end takes up to 48 cycles more than a parallel count would.
-- kal_jobq.sv holds about 780 lines of logic, past the 600 at which the house style splits a module, because it is split only when two-segment UCI encoding changes it and it is laid out again.
 - kal_rrec keeps its 8,192-bit channel double buffer in flops outside kal_regarray, the one wide flop store without a wrapper.
 - Descriptor offsets, record bit positions and a few stage numbers are bare literals in kal_jobq_desc, kal_jobq_wr, kal_srch_pkg, kal_llr_norm and kal_dec instead of named package fields.
 - kal_regs's `a_abort_pulse_once` checks only that `o_abort` comes while an abort is pending and not that it is a single pulse, and kal_fg and kal_jobq_desc carry no assertions.
