@@ -58,7 +58,10 @@ The model follows the block from the port LLRs to the result records:
 - ``job`` and ``job_stim``: descriptors, candidate lists, banks, deduplication,
   result records and whole slots of stimulus.
 - ``encoder`` and ``crc``: UCI CRC, PC bits, polar encoding, rate matching and
-  the channel interleaver.
+  the channel interleaver, and the split of a payload into two code blocks
+  with the filler bit, per-block CRC-11 and the concatenation of clause
+  6.3.1.5. ``uci_layout`` gives C and the per-block K, E and N of a job, and
+  it is the one source of the UCI checks and of the expected header fields.
 - ``float_scl``: a floating-point CA-SCL decoder, the peer of the accuracy
   target.
 
@@ -73,6 +76,15 @@ nonzero count, near RNTIs, the gate), and its winner test recomputes each
 stored winner case's outcome from the model's trace by the written rule.
 ``test_job_model.py`` checks the job
 model against the register header and py3gpp.
+
+py3gpp has no code-block segmentation, so for two code blocks it is the peer of
+each block alone. Each block's CRC-11 is checked with ``nrCRCEncode``, its
+polar transform with ``nrPolarEncode`` on the model's frozen set, and its
+repetition rate matching with ``nrRateMatchPolar``. The concatenation is
+checked separately, by matching each half of the model's packet with a
+one-block encoding of that block at E_r and by the 0 at bit E - 1 for odd E.
+The job-model tests pin the thresholds of the two-block decision, the bounds
+E >= 2 K_r and N >= K_r, E <= 8,192 and the header fields E, N, BLOCKS and K.
 
 Unit tests
 ----------
@@ -97,7 +109,8 @@ Only the hardest units have a testbench of their own. The harness tops
        single-byte strobes on W1C, WC, SIZE, PRODUCER and CTRL, interrupt
        causes and W1C, saturating counters, same-cycle updates, slot timers,
        abort handshake, reset alone, in mid-traffic and an access in the
-       first cycle after reset.
+       first cycle after reset. Interrupt bit 10 and offset 0x0E0 read 0,
+       ignore writes and never set, also for a retire with status 5.
      - 7
    * - test_ram_wrappers.py
      - kal_ram_1p, kal_ram_2p, kal_regarray
@@ -114,7 +127,11 @@ Only the hardest units have a testbench of their own. The harness tops
        bank's expiry at the first request and while waiting, an expiry in and
        after the cycle of an abort, the order of a waiting job's answers, a
        grant against a low-ring fetch in the same cycle, and a job locked
-       behind a UCI job whose bank expires before it starts.
+       behind a UCI job whose bank expires before it starts. Twenty-three UCI
+       descriptors at the edges of the two-block decision and of its checks
+       (E = 2 K_r - 1, N one below K_r, E above 8,192, odd A), each with its
+       status, the A, E, C and N given to kal_enc and the whole header, and
+       random one- and two-block jobs under backpressure.
      - 2 to 14, 16 to 18, 21 to 26
    * - test_llr_in.py
      - kal_llr_in
@@ -209,6 +226,17 @@ Only the hardest units have a testbench of their own. The harness tops
        model's bits for these cases are checked against the py3gpp chain
        without simulation.
      - 1 to 10, 12, 0x5C1
+   * - test_enc_blocks.py
+     - kal_enc_tb
+     - Two code blocks bit for bit against the model: A = 360 and 361 at
+       E = 1,087 to 1,090, A = 1,012 and 1,013 at their smallest E and at
+       8,192, A = 1,706 at both ends of E, punctured, shortened and repeated
+       blocks with and without an explicit N, 40 random jobs over all four
+       parities of A and E, an abort before, during and after block 1's
+       placement followed by correct jobs, ``tready`` held and toggled around
+       the beat that holds bit E_r, one- and two-block jobs back to back, and
+       the largest job's rate.
+     - 21 to 27
 
 Top-level tests
 ---------------
@@ -277,6 +305,53 @@ time-outs name the first one in their message.
      - 48 attempts at N = 512, L = 8 and eight RNTIs after the last LLR beat,
        timed to the last burst of the result record.
      - 102
+
+Two-block UCI tests
+~~~~~~~~~~~~~~~~~~~
+
+``test_top_uci_blocks.py`` runs two-block UCI jobs on ``kal_top`` in the ring
+environment. Every packet (data, ``tkeep``, ``tlast`` and beat count) and every
+result record is compared bit for bit with the model, and the header fields E,
+N, BLOCKS and K also with a calculation from the specification's rules. A
+plain test compares the model with the py3gpp chain run on each block alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Checks
+     - Seed
+   * - uci_blocks_sizes
+     - A = 360 and 361 at E = 1,087 to 1,090, A = 1,012 at E = 1,023 and
+       8,192, A = 1,013 at E = 1,036 and 8,192, A = 1,706 at E = 8,192.
+     - 1101
+   * - uci_blocks_classes
+     - Fourteen jobs back to back with odd and even A and odd E, repetition at
+       N = 256, 512 and 1,024, puncturing on both sides of 4 E_r = 3N,
+       shortening including E_r = K_r, and explicit N below, at and above the
+       selected one. Each case asserts the class it claims.
+     - 1102
+   * - uci_blocks_malformed
+     - E = 2 K_r - 1 at three sizes, N below K_r, E = 8,193 and illegal N,
+       each MALFORMED with CYCLES 0 and followed by a correct two-block job,
+       the MALFORMED counter, 0x0E0 and IRQ_ENABLE bit 10 reading 0.
+     - 1103
+   * - uci_blocks_abort
+     - CTRL.ABORT at points through the largest job, timed from its own
+       measured encode time, four of them in block 1: ABORTED, header only, no
+       beat. An abort after the packet is buffered lets it run to ``tlast``
+       with status OK. The next job is correct after each.
+     - 1104
+   * - uci_blocks_reset
+     - Reset during block 1's encoding and with the packet held at the beat
+       of block 1's start, an access in the first cycle after reset, nothing
+       sent or written after it, and correct jobs after.
+     - 1105
+   * - uci_blocks_stalls
+     - Six packets under random ``tready`` stalls, three held for 1,500
+       cycles at the first beat, the block-boundary beat and the last beat.
+     - 1106
 
 Error tests
 ~~~~~~~~~~~
@@ -1220,6 +1295,12 @@ Review findings
      - ``make synth`` timing of kal_llr_in with the macro's Liberty model,
        outside CI. test_ram_wrappers.py::ram_1p_latency_and_mask checks the
        two-cycle read.
+   * - R17
+     - test_enc_blocks.py::boundary_sizes and the other tests of that file,
+       with the kal_enc assertion that the codeword register is never written
+       while the rate matcher has still to read it. With the wait for the rate
+       matcher taken out of a copy, all seven tests failed on that assertion.
+       test_top_uci_blocks.py::uci_blocks_sizes at the top.
    * - S1
      - test_list.py::near_rnti_shadow, test_core.py::core_regression (near
        RNTI cases), test_model_scl.py::test_near_rnti_is_shadowed
