@@ -19,10 +19,17 @@ def uci_crc_name(a):
     return "6" if a <= 19 else "11"
 
 
-def uci_code_length(a, e, n_field):
-    """N of section N selection, with K = A plus the CRC length and n_max = 10."""
+def uci_blocks(a, e):
+    """Number of code blocks, from A and the E field before any check."""
+    return 2 if a >= 1013 or (a >= 360 and e >= 1088) else 1
+
+
+def uci_code_length(a, e, n_field, blocks=None):
+    """N of section N selection, with K = A plus the CRC length and n_max = 10, or K_r and E_r for two blocks."""
     if n_field:
         return n_field
+    if (blocks or uci_blocks(a, e)) == 2:
+        a, e = (a + 1) // 2, e // 2
     k = a + int(uci_crc_name(a))
     log_e = (e - 1).bit_length()
     if 8 * e <= 9 * (1 << (log_e - 1)) and 16 * k < 9 * e:
@@ -99,18 +106,27 @@ def peer_u(c, n, e, n_pc, n_pc_wm, pattern):
     return u
 
 
-def peer_uci_bits(payload, e, n_field=0):
+def peer_uci_bits(payload, e, n_field=0, blocks=None):
     """Coded bits f_0 to f_(E-1) of a UCI job from py3gpp parts.
 
     nrCRCEncode attaches the CRC. Without PC bits and under repetition nrPolarEncode and nrRateMatchPolar do the
     rest. Otherwise u is built here and nrPolarEncode runs with K = N (every index carries u, so it returns u G_N),
     and the sub-block interleaver is py3gpp's. nrRateMatchPolar is only called with E >= N.
+
+    py3gpp has no code-block segmentation, so two blocks are split and joined here as in clauses 5.2.1 and 6.3.1.5.
     """
     payload = np.asarray(payload, dtype=np.int64)
     a = len(payload)
+    if (blocks or uci_blocks(a, e)) == 2:
+        padded = np.concatenate([np.zeros(a % 2, dtype=np.int64), payload])
+        half = len(padded) // 2
+        n = uci_code_length(a, e, n_field, 2)
+        coded = [peer_uci_bits(padded[r * half:(r + 1) * half], e // 2, n, 1)[0] for r in (0, 1)]
+        filler = np.zeros(e % 2, dtype=np.int64)
+        return np.concatenate(coded + [filler]), n, rate_matching_class(half + 11, e // 2, n)
     c = py3gpp.nrCRCEncode(payload, uci_crc_name(a))[:, 0].astype(np.int64)
     k = len(c)
-    n = uci_code_length(a, e, n_field)
+    n = uci_code_length(a, e, n_field, blocks)
     n_pc = 3 if a <= 19 else 0
     n_pc_wm = 1 if n_pc and e - k + 3 > 192 else 0
     log2_n = n.bit_length() - 1

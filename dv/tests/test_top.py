@@ -125,6 +125,20 @@ def check_uci_frame(frame, words, label):
     assert list(frame.tkeep) == want_keep, f"{label}: tkeep differs, expected {want_keep} got {list(frame.tkeep)}"
 
 
+async def post_uci(env, board, rng, tag, a, e, label):
+    """Posts a UCI job with a random payload. Returns the model's coded bits."""
+    payload = random_payload(rng, a)
+    uci = UciJob(tag, payload, e=e)
+    uci.payload_addr = address_field(env, env.place(uci.pack_payload()))
+    result_addr = env.result_slot(0)
+    uci.result_addr = address_field(env, result_addr)
+    raw = uci.pack(junk(env))
+    expected, bits = J.uci_job(raw, uci.pack_payload())
+    board.add(result_addr, expected, label)
+    await env.post(1, raw)
+    return bits
+
+
 async def run_and_check(env, board, high_jobs, low_jobs=0, timeout=600_000):
     await env.enable()
     await env.wait_consumer(0, high_jobs % (1 << env.ring_size[0]), timeout=timeout)
@@ -427,7 +441,8 @@ async def backpressure(dut):
 
 @cocotb.test()
 async def uci_stall(dut):
-    """Covers: R6 (UCI consumer stalled across a PDCCH job), UCI packet bits, backpressure on m_axis_uci."""
+    """Covers: R6 (UCI consumer stalled across a PDCCH job), UCI packet bits of one and two code blocks, backpressure
+    on m_axis_uci."""
     env = await start_env(dut, seed=41, backpressure=0.4)
     rng = np.random.default_rng(41)
     board = Scoreboard(env)
@@ -436,15 +451,7 @@ async def uci_stall(dut):
     # UCI packet buffered behind a stalled consumer
     env.uci.set_pause_generator(None)
     env.uci.pause = True
-    payload = random_payload(rng, 40)
-    uci = UciJob(0x4001, payload, e=200)
-    uci.payload_addr = address_field(env, env.place(uci.pack_payload()))
-    uci_result = env.result_slot(0)
-    uci.result_addr = address_field(env, uci_result)
-    raw_uci = uci.pack(junk(env))
-    expected_uci, bits = J.uci_job(raw_uci, uci.pack_payload())
-    board.add(uci_result, expected_uci, "UCI")
-    await env.post(1, raw_uci)
+    packets = [("UCI", await post_uci(env, board, rng, 0x4001, 40, 200, "UCI"))]
     await env.enable()
     await env.wait_consumer(1, 1, timeout=50_000)
 
@@ -458,17 +465,24 @@ async def uci_stall(dut):
     assert not env.uci_frames, "UCI packet left a stalled port"
     assert await env.read("STATUS") & REGS["STATUS_UCI_ACTIVE"], "STATUS.UCI_ACTIVE clear with a packet held"
 
+    # two-block jobs queued behind the held packet
+    for tag, a, e in ((0x4003, 361, 1089), (0x4004, 1013, 1036)):
+        label = f"two-block UCI A={a} E={e}"
+        packets.append((label, await post_uci(env, board, rng, tag, a, e, label)))
+
     # release the consumer with random backpressure
     release = random.Random(42)
     env.uci.set_pause_generator(iter(lambda: release.random() < 0.4, None))
-    for _ in range(2000):
-        if env.uci_frames:
+    for _ in range(4000):
+        if len(env.uci_frames) == len(packets):
             break
         await ClockCycles(dut.clk, 8)
+    await env.wait_consumer(1, len(packets), timeout=50_000)
     await env.wait_idle()
     board.check()
-    assert len(env.uci_frames) == 1, f"{len(env.uci_frames)} UCI packets"
-    check_uci_frame(env.uci_frames[0], J.uci_beats(bits), "UCI")
+    assert len(env.uci_frames) == len(packets), f"{len(env.uci_frames)} UCI packets, expected {len(packets)}"
+    for frame, (label, bits) in zip(env.uci_frames, packets):
+        check_uci_frame(frame, J.uci_beats(bits), label)
     env.finish()
 
 

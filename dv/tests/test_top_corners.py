@@ -12,7 +12,7 @@ from kal_model.frontend import CCE_LLRS, candidate_readout, gold_sequence, pdcch
 from kal_model.job import ATT, Candidate, LlrPacket, PbchJob, PdcchJob, UciJob
 from kal_model.job_stim import SlotBuilder, random_payload
 from kal_model.scl import Attempt, decode
-from kal_rings_env import RingsEnv, rate_matching_class, uci_code_length
+from kal_rings_env import RingsEnv, rate_matching_class, uci_blocks, uci_code_length
 from kal_top_env import REGS
 
 # RNTI values of both 16-bit extremes, index r at descriptor entry r
@@ -21,6 +21,8 @@ RNTIS = (0x0000, 0xFFFF, 0x1234, 0xBEEF, 0x4A4A, 0x8000, 0x7FFF, 0x0F0F)
 SCRAMBLE = ((0xFFFF, 0xFFFF), (0, 0), (1007, 0x0001), (41, 0x8000))
 RM_NAMES = {RM_REPEAT: "repetition", RM_PUNCTURE: "puncturing", RM_SHORTEN: "shortening"}
 BANK_CCES = J.CCES_PER_BANK
+RESERVED_CAUSE = 1 << 10  # reserved cause bit and its counter, both read 0
+RESERVED_COUNTER = 0x0E0
 
 # STIMULUS
 
@@ -376,6 +378,16 @@ UCI_CORNERS = [
     (20, 33, 0, 64, "shortening", 0),  # one coded bit in the last beat
     (12, 8191, 0, 256, "repetition", 1),
 ]
+# (A, E, N field, N, rate matching) of two-block jobs, N and rate matching per block from K_r and E_r
+UCI_TWO_BLOCK_CORNERS = [
+    (360, 1088, 0, 512, "repetition"),  # segmentation at both thresholds
+    (361, 1091, 0, 512, "repetition"),  # odd A and odd E, filler bit and a 0 after the blocks
+    (1013, 1036, 0, 1024, "shortening"),  # smallest A segmented at any E, E = 2 K_r
+    (1706, 1728, 0, 1024, "shortening"),  # largest A at E = 2 K_r
+    (1706, 8192, 0, 1024, "repetition"),  # largest A at the largest E
+    (400, 2000, 0, 1024, "puncturing"),
+    (360, 1088, 256, 256, "repetition"),  # explicit N between K_r and A + 11
+]
 # (A, E, N field, job status) of jobs that send no packet
 UCI_REFUSED = [
     (12, 20, 0, J.JOB_MALFORMED),  # E one below K + n_PC
@@ -385,26 +397,35 @@ UCI_REFUSED = [
     (359, 8193, 0, J.JOB_MALFORMED),
     (40, 100, 2048, J.JOB_MALFORMED),  # N above 1,024
     (21, 40, 16, J.JOB_MALFORMED),  # N below 32
-    (360, 1088, 0, J.JOB_UNSUPPORTED),  # segmentation at both thresholds
-    (1013, 5, 0, J.JOB_UNSUPPORTED),  # segmentation is found before the E and N checks
-    (360, 1100, 48, J.JOB_UNSUPPORTED),
-    (1706, 1100, 0, J.JOB_UNSUPPORTED),  # largest A
+    (1013, 5, 0, J.JOB_MALFORMED),  # segmentation decided before the E and N checks
+    (1013, 1035, 0, J.JOB_MALFORMED),  # E = 2 K_r - 1
+    (360, 1100, 48, J.JOB_MALFORMED),  # N not a power of two in a two-block job
+    (360, 1088, 128, J.JOB_MALFORMED),  # N below K_r
+    (1706, 1100, 0, J.JOB_MALFORMED),  # largest A, E below 2 K_r
+    (1706, 8193, 0, J.JOB_MALFORMED),
     (1707, 1100, 0, J.JOB_MALFORMED),  # A above 1,706
 ]
 
 
 @cocotb.test()
 async def uci_corners(dut):
-    """UCI at the limits of A, E and N of both CRC branches, at the n_PC^wm switch and at the rate-matching and
-    N selection switching points, against the model and the py3gpp chain, and the jobs refused at each limit."""
+    """UCI at the limits of A, E and N of both CRC branches and of two code blocks, at the n_PC^wm switch and at the
+    rate-matching and N selection switching points, against the model and the py3gpp chain, and the jobs refused at
+    each limit."""
     env = await start_env(dut, seed=305)
     rng = np.random.default_rng(305)
     for a, e, n, code_length, mode, watermark in UCI_CORNERS:
         k = a + (6 if a <= 19 else 11)
+        assert uci_blocks(a, e) == 1, f"A={a} E={e} is segmented"
         got = (uci_code_length(a, e, n), rate_matching_class(k, e, code_length), uci_pc_counts(a, e)[1])
         assert got == (code_length, mode, watermark), f"A={a} E={e} N={n} reaches {got}"
-    cases = [corner[:3] for corner in UCI_CORNERS] + [refused[:3] for refused in UCI_REFUSED]
-    status_want = [J.JOB_OK] * len(UCI_CORNERS) + [refused[3] for refused in UCI_REFUSED]
+    for a, e, n, code_length, mode in UCI_TWO_BLOCK_CORNERS:
+        k_r = (a + 1) // 2 + 11
+        got = (uci_blocks(a, e), uci_code_length(a, e, n), rate_matching_class(k_r, e // 2, code_length))
+        assert got == (2, code_length, mode), f"A={a} E={e} N={n} reaches {got}"
+    corners = [corner[:3] for corner in UCI_CORNERS + UCI_TWO_BLOCK_CORNERS]
+    cases = corners + [refused[:3] for refused in UCI_REFUSED]
+    status_want = [J.JOB_OK] * len(corners) + [refused[3] for refused in UCI_REFUSED]
     order = rng.permutation(len(cases))
     jobs = []
     await env.enable()
@@ -502,11 +523,13 @@ EDGE_UCI = [
     (12, 42, 1024, 1024),  # fewest coded bits that puncture N = 1024
     (12, 41, 1024, 1024),
     (12, 8192, 1024, 1024),  # largest E and N with PC bits
+    (400, 1152, 0, 512),  # two blocks, 8 E_r = 9 x 2^9
+    (400, 1154, 0, 1024),
 ]
 
 
 def edge_low_jobs(rng):
-    """(job, job status) of low-ring descriptors that fail a job-level check at a limit, or need segmentation."""
+    """(job, job status) of low-ring descriptors that fail a job-level check at a limit."""
     zeros = np.zeros(64, dtype=np.int64)
     return [
         (UciJob(0x3701, random_payload(rng, 1012), e=1022), J.JOB_MALFORMED),  # E = K - 1 at the largest A
@@ -517,7 +540,7 @@ def edge_low_jobs(rng):
         (UciJob(0x3706, random_payload(rng, 20), e=0x4000 | 100), J.JOB_MALFORMED),
         (UciJob(0x3707, zeros[:0], e=100), J.JOB_MALFORMED),  # A = 0
         (UciJob(0x3708, zeros, e=100, a=0x8000 | 40), J.JOB_MALFORMED),
-        (UciJob(0x3709, random_payload(rng, 1012), e=0xFFFF), J.JOB_UNSUPPORTED),
+        (UciJob(0x3709, random_payload(rng, 1012), e=0xFFFF), J.JOB_MALFORMED),  # two blocks, then E too large
         (UciJob(0x370A, zeros[:40], e=100, mode=0), J.JOB_MALFORMED),
         (UciJob(0x370B, zeros[:40], e=100, mode=0x54), J.JOB_MALFORMED),
         (UciJob(0x370C, zeros[:40], e=100, mode=0x0F), J.JOB_MALFORMED),
@@ -590,12 +613,16 @@ async def descriptor_edges(dut):
     await env.wait_uci_sent()
     env.check_uci_stream(uci)
 
-    # one count per failed job, none per malformed entry
+    # one count per failed job, none per malformed entry, and nothing in the reserved cause
     malformed = sum(job.expected.status == J.JOB_MALFORMED for job in env.jobs)
     assert await env.read("ERR_COUNT_MALFORMED") == malformed
-    assert await env.read("ERR_COUNT_UNSUPPORTED") == 1
+    assert await env.read(RESERVED_COUNTER) == 0
     irq = await env.read("IRQ_STATUS")
-    assert irq & REGS["IRQ_MALFORMED"] and irq & REGS["IRQ_UNSUPPORTED"], f"IRQ_STATUS 0x{irq:x}"
+    assert irq & REGS["IRQ_MALFORMED"] and not irq & RESERVED_CAUSE, f"IRQ_STATUS 0x{irq:x}"
+    await env.write("IRQ_ENABLE", 0xFFF)
+    enabled = await env.read("IRQ_ENABLE")
+    await env.write("IRQ_ENABLE", 0)
+    assert enabled == 0xFFF & ~RESERVED_CAUSE, f"IRQ_ENABLE reads 0x{enabled:x} after a write of 0xFFF"
     env.finish()
 
 

@@ -14,7 +14,8 @@ from test_top import RNTIS, SCRAMBLE, Scoreboard, address_field, expected_uci_fr
 SLOT = 1
 DCI_CANDS = [Candidate(c, 0, 12 + 4 * c, c % 4) for c in range(4)]  # AL1 at N=128, so decodes are short
 PBCH_FIRST_CCE = 64
-COUNTERS = ("FETCH", "AXI", "RESULT", "OVERFLOW", "WATCHDOG", "MALFORMED", "STALE_SLOT", "DEADLINE", "UNSUPPORTED")
+COUNTERS = ("FETCH", "AXI", "RESULT", "OVERFLOW", "WATCHDOG", "MALFORMED", "STALE_SLOT", "DEADLINE")
+RESERVED_COUNTER = 0x0E0  # counter of the reserved cause bit 10, reads 0
 DONE = {0: REGS["IRQ_DONE_HIGH"], 1: REGS["IRQ_DONE_LOW"]}
 RING_NAME = {0: "high", 1: "low"}
 
@@ -171,6 +172,8 @@ class ErrorBench:
             got = await self.env.read(f"ERR_COUNT_{name}")
             self.expect(got == self.counters[name],
                         f"{label}: ERR_COUNT_{name} expected {self.counters[name]} got {got}")
+        got = await self.env.read(RESERVED_COUNTER)
+        self.expect(got == 0, f"{label}: reserved counter 0x{RESERVED_COUNTER:03x} reads {got}")
 
     async def check_logs(self, label):
         env = self.env

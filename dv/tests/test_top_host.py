@@ -19,11 +19,14 @@ from test_top import expected_uci_frame
 RO, RW, W1C, WC, CTRL = "RO", "RW", "W1C", "WC", "CTRL"
 CTRL_ENABLE, CTRL_ABORT = 1, 2
 STATUS_BIT = {"BUSY": 1, "ABORTING": 2, "RUNNING": 4, "WAITING": 8, "UCI_ACTIVE": 16, "LLR_ACTIVE": 32}
+# bit 10 is reserved, and it and its counter at 0x0E0 read 0 and take no write
 CAUSES = ("DONE_HIGH", "DONE_LOW", "FETCH_ERROR", "AXI_ERROR", "RESULT_ERROR", "OVERFLOW", "WATCHDOG", "MALFORMED",
-          "STALE_SLOT", "DEADLINE", "UNSUPPORTED", "ABORT_DONE")
-IRQ = {name: 1 << bit for bit, name in enumerate(CAUSES)}
-IRQ_ALL = (1 << len(CAUSES)) - 1
-COUNTED = CAUSES[2:11]
+          "STALE_SLOT", "DEADLINE", None, "ABORT_DONE")
+IRQ = {name: 1 << bit for bit, name in enumerate(CAUSES) if name}
+IRQ_ALL = sum(IRQ.values())
+RESERVED_CAUSE = 1 << CAUSES.index(None)
+RESERVED_COUNTER = 0x0C0 + 4 * (CAUSES.index(None) - 2)
+COUNTED = CAUSES[2:10]
 
 # name: offset, access, reset value, field mask, range of a ranged field
 REGISTERS = {
@@ -263,7 +266,7 @@ def uci_job(tag, a, e, n=0, mode=J.MODE_CODE_UCI):
 def low_job(tag, kind):
     jobs = [
         uci_job(tag, 11, 100),
-        uci_job(tag, 1013, 1100),
+        uci_job(tag, 1013, 1035),  # two blocks with E one below 2 K_r
         uci_job(tag, 20, 100, mode=J.MODE_CODE_PDCCH),
         uci_job(tag, 20, 30),
         uci_job(tag, 40, 200, n=48),
@@ -613,6 +616,8 @@ class Causes:
         await env.expect_reg("IRQ_STATUS", self.status, label)
         for cause, count in self.counts.items():
             await env.expect_reg(f"COUNT_{cause}", count, label)
+        got = await env.read(RESERVED_COUNTER)
+        env.expect(got == 0, f"{label}: reserved counter 0x{RESERVED_COUNTER:03x} reads 0x{got:x}")
 
     async def masks(self, label):
         """o_irq under IRQ_ENABLE: the read of IRQ_STATUS checks o_irq in the cycle of its address handshake."""
@@ -753,12 +758,16 @@ async def irq_causes(dut):
     await causes.check("W1C of the second byte")
     await causes.clear(IRQ_ALL)
 
-    # UNSUPPORTED AND MALFORMED LOW-RING JOBS
-    await post_empty(env, 1, low_job(0x6004, 1), "unsupported UCI", board)
+    # MALFORMED LOW-RING JOBS, TWO BLOCKS AND ONE
+    await post_empty(env, 1, low_job(0x6004, 1), "malformed two-block UCI", board)
     await wait_rings(env, {1: 1})
-    causes.event("DONE_LOW", "UNSUPPORTED")
-    await causes.check("unsupported UCI")
-    await causes.masks("unsupported UCI")
+    causes.event("DONE_LOW", "MALFORMED")
+    await causes.check("malformed two-block UCI")
+    await causes.masks("malformed two-block UCI")
+    await env.write_reg("IRQ_ENABLE", RESERVED_CAUSE)
+    await env.expect_reg("IRQ_ENABLE", 0, "write of the reserved cause bit alone")
+    await env.write_reg("IRQ_STATUS", RESERVED_CAUSE)
+    await causes.check("W1C of the reserved cause bit")
     await post_empty(env, 1, low_job(0x6005, 0), "malformed UCI", board)
     await wait_rings(env, {1: 2})
     causes.event("DONE_LOW", "MALFORMED")
@@ -973,7 +982,7 @@ async def ring_wrap(dut):
     await env.start(watch=False)
     board = []
     expected_irq = 0
-    counts = {"MALFORMED": 0, "UNSUPPORTED": 0}
+    counts = {"MALFORMED": 0}
     tag = 0
     for size in RING_SIZES:
         capacity = 1 << size
@@ -1014,13 +1023,10 @@ async def ring_wrap(dut):
                         malformed_high(0x10000 * size + tag, tag) if ring == 0 else low_job(0x10000 * size + tag, tag)
                     _, _, expected = await post_empty(env, ring, job, f"SIZE {size} tag 0x{tag:x}", board,
                                                       publish=False)
+                    expected_irq |= IRQ[("DONE_HIGH", "DONE_LOW")[ring]]
                     if expected.status == J.JOB_MALFORMED:
                         counts["MALFORMED"] += 1
-                    if expected.status == J.JOB_UNSUPPORTED:
-                        counts["UNSUPPORTED"] += 1
-                    expected_irq |= IRQ[("DONE_HIGH", "DONE_LOW")[ring]]
-                    if expected.status in (J.JOB_MALFORMED, J.JOB_UNSUPPORTED):
-                        expected_irq |= IRQ[("MALFORMED", "UNSUPPORTED")[expected.status == J.JOB_UNSUPPORTED]]
+                        expected_irq |= IRQ["MALFORMED"]
                 await env.publish(ring)
             if rounds == 0:
                 await env.write_reg("CTRL", CTRL_ENABLE)
@@ -1041,6 +1047,8 @@ async def ring_wrap(dut):
         await env.expect_reg("IRQ_STATUS", expected_irq, f"SIZE {size}")
         for cause, count in counts.items():
             await env.expect_reg(f"COUNT_{cause}", count, f"SIZE {size}")
+        got = await env.read(RESERVED_COUNTER)
+        env.expect(got == 0, f"SIZE {size}: reserved counter 0x{RESERVED_COUNTER:03x} reads 0x{got:x}")
         cocotb.log.info(f"SIZE {size}: {env.producer[0]} high and {env.producer[1]} low by cycle {env.cycle}")
     env.finish()
 
@@ -1288,10 +1296,10 @@ async def writes_without_strobes(dut):
     await wait_rings(env, {0: 2})
     _, attempt_cycles = decoded_cycles(env.check(expected, result_addr, "decode"))
     env.expect(attempt_cycles, "decode: no attempt was decoded")
-    await post_empty(env, 1, low_job(0x7703, 1), "unsupported UCI", board)
+    await post_empty(env, 1, low_job(0x7703, 1), "malformed two-block UCI", board)
     await wait_rings(env, {1: 1})
-    values["IRQ_STATUS"] |= IRQ["DONE_HIGH"] | IRQ["MALFORMED"] | IRQ["DONE_LOW"] | IRQ["UNSUPPORTED"]
-    values["COUNT_MALFORMED"] = values["COUNT_UNSUPPORTED"] = 1
+    values["IRQ_STATUS"] |= IRQ["DONE_HIGH"] | IRQ["MALFORMED"] | IRQ["DONE_LOW"]
+    values["COUNT_MALFORMED"] = 2
     await env.tick(2)
     banks.tick()
     banks.tick()

@@ -174,13 +174,13 @@ class MeetEnv(RingsEnv):
         return got
 
     async def run_empty(self, ring, tag, kind, publish=True):
-        """Posts a job that ends at once: an empty PDCCH job or a malformed one on the high ring, a malformed or an
-        unsupported UCI job on the low ring."""
+        """Posts a job that ends at once: an empty PDCCH job or a malformed one on the high ring, a malformed UCI job
+        of one or two code blocks on the low ring."""
         if ring == 0:
             job = PdcchJob(tag, RNTIS[:2], [], 2, 1, SCRAMBLE) if kind == 0 else \
                 PdcchJob(tag, RNTIS[:2], [Candidate(0, 1, 20)], 2, 1, SCRAMBLE, list_code=0)
             return await self.post_decode(job, None, J.Config(), f"empty 0x{tag:x}", publish=publish)
-        a, e = ((11, 100), (1013, 1100))[kind]
+        a, e = ((11, 100), (1013, 1035))[kind]
         return await self.post_uci(tag, np.zeros(a, dtype=np.int64), e, label=f"refused UCI 0x{tag:x}",
                                    publish=publish)
 
@@ -776,7 +776,8 @@ async def abort_meets_read(dut):
                                                                rnti_count=9), J.JOB_MALFORMED),
         ("UCI descriptor", 1, (40, 200), J.JOB_ABORTED),
         ("malformed UCI descriptor", 1, (11, 100), J.JOB_MALFORMED),
-        ("unsupported UCI descriptor", 1, (1013, 1100), J.JOB_ABORTED),
+        ("two-block UCI descriptor", 1, (1013, 1100), J.JOB_ABORTED),
+        ("malformed two-block UCI descriptor", 1, (1013, 5), J.JOB_MALFORMED),
         ("candidate list", 0, lambda tag: PdcchJob(tag, RNTIS[:2], many, 2, 3, SCRAMBLE), J.JOB_ABORTED),
         ("UCI payload", 1, (1000, 1050), J.JOB_ABORTED),
     ]
@@ -1741,10 +1742,13 @@ async def counter_saturation(dut):
     await env.wait_consumer(0, fetched % size, poll=16)
     await expect_state(1, "first error after the clear")
 
-    for name in ("AXI", "RESULT", "OVERFLOW", "WATCHDOG", "MALFORMED", "STALE_SLOT", "DEADLINE", "UNSUPPORTED"):
+    for name in ("AXI", "RESULT", "OVERFLOW", "WATCHDOG", "MALFORMED", "STALE_SLOT", "DEADLINE"):
         got = await env.read(f"ERR_COUNT_{name}")
         if got:
             mismatches.append(f"ERR_COUNT_{name} reads {got}, expected 0")
+    got = await env.read(0x0E0)
+    if got:
+        mismatches.append(f"the reserved counter at 0x0E0 reads {got}, expected 0")
     failed = [b for b in mem.bursts if b.channel == "read" and b.failed]
     if len(failed) != fetched or len(mem.bursts) != fetched:
         mismatches.append(f"{len(mem.bursts)} bursts, {len(failed)} of them failing reads, for {fetched} descriptors")

@@ -37,10 +37,12 @@ UCI_N1024 = [
     (359, 800, 0, "shortening", 0),
 ]
 
-# UCI limits: E at K + n_PC and at 8,192, N = 32 with 256 copies, A = 1,012, and A = 359 and 360 around
-# segmentation
+# UCI limits: E at K + n_PC and at 8,192, N = 32 with 256 copies, A = 1,012, A = 359 and 360 around
+# segmentation, and two blocks at E = 1,088, at E = 2 K_r and at the largest A and E
 UCI_EDGES = [(12, 8192, 32), (12, 21, 32), (20, 31, 0), (1012, 1023, 0), (359, 8192, 0), (360, 1087, 0),
-             (700, 711, 0), (19, 8192, 0)]
+             (700, 711, 0), (19, 8192, 0), (360, 1088, 0), (1013, 1036, 0), (1706, 8192, 0)]
+ONE_BLOCK_DRAWS = 18
+TWO_BLOCK_DRAWS = 6
 
 # STIMULUS
 
@@ -112,8 +114,9 @@ def not_fetched(env, job, label):
 
 
 async def mixed_run(dut):
-    """Twelve UCI jobs interleaved with PDCCH and PBCH jobs: the low ring busy while high-ring jobs arrive, the high
-    ring busy while low-ring jobs arrive, and a decode job waiting for its bank while UCI jobs run.
+    """Twelve UCI jobs, two of them with two code blocks, interleaved with PDCCH and PBCH jobs: the low ring busy
+    while high-ring jobs arrive, the high ring busy while low-ring jobs arrive, and a decode job waiting for its bank
+    while UCI jobs run.
 
     Returns the environment, every job in ring order, and the problems of the service order split into the
     priority rule and the rest.
@@ -162,7 +165,7 @@ async def mixed_run(dut):
     uci += [await env.post_uci(0x103, random_payload(rng, 40), 300),
             await env.post_uci(0x104, random_payload(rng, 11), 100, label="UCI 0x104 malformed A=11"),
             await env.post_uci(0x105, random_payload(rng, 19), 64),
-            await env.post_uci(0x106, random_payload(rng, 200), 1000)]
+            await env.post_uci(0x106, random_payload(rng, 700), 1500)]
     behind = [await env.post_decode(PbchJob(0x204, pbch_first, n_id_cell, ssb_index, 8, 4, 40), bank_a, config,
                                     "PBCH 0x204"),
               await env.post_decode(pdcch(0x205, cands[5:7], 2), bank_a, config, "PDCCH 0x205")]
@@ -201,7 +204,7 @@ async def mixed_run(dut):
     if bank_state != J.FILLING:
         env.mismatches.append(f"scenario: bank 1 in state {bank_state} with the slot 41 packet held before tlast")
     uci += [await env.post_uci(0x10A, random_payload(rng, 300), 1080),
-            await env.post_uci(0x10B, random_payload(rng, 50), 500)]
+            await env.post_uci(0x10B, random_payload(rng, 1013), 1100, 1024)]
     await env.wait_read(uci[-2].read_addr, 8, after=uci[-2].posted)
     await env.release_held()
     env.bank_ready([waiting], bank_b)
@@ -244,11 +247,31 @@ async def rings_priority(dut):
 # UCI CODED BITS
 
 
+def two_block_cases(draw, count):
+    """Random two-block jobs over A from 360 to 1,706 and E up to 8,192, some with an explicit N, then one that
+    fails each two-block check."""
+    cases = []
+    while len(cases) < count:
+        a = draw.randint(360, 1706)
+        k_r = (a + 1) // 2 + 11
+        low = max(2 * k_r, 1088 if a < 1013 else 0)
+        e = draw.randint(low, draw.choice([low + 64, 2 * low, 8192]))
+        n = 0 if draw.random() < 0.6 else draw.choice([n for n in (256, 512, 1024) if n >= k_r])
+        cases.append((a, e, n))
+    a = draw.randint(1013, 1706)
+    k_r = (a + 1) // 2 + 11
+    cases.append((a, draw.randint(12, 2 * k_r - 1), 0))  # E below 2 K_r
+    a = draw.randint(600, 1706)
+    cases.append((a, draw.randint(1088, 8192), 256))  # N below K_r
+    cases.append((draw.randint(360, 1706), draw.randint(8193, 0xFFFF), 0))
+    return cases
+
+
 def uci_cases():
-    """The N = 1024 matrix, the limits, random sizes, then jobs that send no packet."""
+    """The N = 1024 matrix, the limits, random sizes of one and two code blocks, then jobs that send no packet."""
     cases = [(a, e, n) for a, e, n, _, _ in UCI_N1024] + UCI_EDGES
     draw = random.Random(2021)
-    while len(cases) < len(UCI_N1024) + len(UCI_EDGES) + 24:
+    while len(cases) < len(UCI_N1024) + len(UCI_EDGES) + ONE_BLOCK_DRAWS:
         a = draw.choice([draw.randint(12, 19), draw.randint(20, 359), draw.randint(360, 1012)])
         k, n_pc = J.uci_sizes(a)
         high = 1087 if a >= 360 else 8192
@@ -257,7 +280,9 @@ def uci_cases():
         e = draw.randint(k + n_pc, min(high, 3 * (k + n_pc) + 64))
         n = 0 if draw.random() < 0.6 else draw.choice([n for n in (32, 64, 128, 256, 512, 1024) if n >= k + n_pc])
         cases.append((a, e, n))
-    cases += [(11, 100, 0), (1013, 1100, 0), (400, 1088, 0), (30, 40, 0), (20, 100, 48), (40, 100, 32)]
+    two_blocks = two_block_cases(random.Random(2024), TWO_BLOCK_DRAWS)
+    cases += two_blocks[:TWO_BLOCK_DRAWS]
+    cases += [(11, 100, 0), (30, 40, 0), (20, 100, 48), (40, 100, 32)] + two_blocks[TWO_BLOCK_DRAWS:]
     return cases
 
 

@@ -12,7 +12,8 @@ from kal_pytest import run_top
 from kal_rings_env import RingsEnv
 from kal_top_env import MEM_BITS, MEM_HIGH
 from test_top import RNTIS, SCRAMBLE, place_dcis
-from test_top_host import IRQ, IRQ_ALL, OFFSET, RegisterModel, check_map, low_job, malformed_high
+from test_top_host import IRQ, IRQ_ALL, OFFSET, RESERVED_CAUSE, RESERVED_COUNTER, RegisterModel, check_map, low_job, \
+    malformed_high
 from test_top_meet import LONG_CANDS, sign, start_meet, window
 from test_top_meet import slot_packet as short_packet
 
@@ -985,7 +986,8 @@ async def hammer(env, stop, effects):
     back, and keeps the window in which each write meets the events."""
     rng = env.rng
     targets = [(OFFSET[name], 0xFFFFFFFF) for name in RO_TARGETS] + \
-        [(OFFSET["IRQ_STATUS"], 0), (OFFSET["CTRL"], CTRL_ENABLE), (0x01C, 0xFFFFFFFF), (0x0E4, 0xFFFFFFFF)]
+        [(OFFSET["IRQ_STATUS"], 0), (OFFSET["CTRL"], CTRL_ENABLE), (0x01C, 0xFFFFFFFF), (0x0E4, 0xFFFFFFFF),
+         (RESERVED_COUNTER, 0xFFFFFFFF), (OFFSET["IRQ_STATUS"], RESERVED_CAUSE)]
     while not stop["now"]:
         address, value = rng.choice(targets)
         access = await env.axil.write_dword(address | rng.randrange(4), value, strb=rng.choice((0xF, 0xF, 0x3, 0xC)))
@@ -1003,7 +1005,7 @@ async def ticker(env, stop):
 @cocotb.test()
 async def ro_writes_in_traffic(dut):
     """Writes to the read-only registers, zero writes to IRQ_STATUS and ENABLE writes to CTRL, back to back through
-    a stream of empty, malformed, unsupported and UCI jobs, failing descriptor reads, slot ticks and a decode. The
+    a stream of empty, malformed and UCI jobs, failing descriptor reads, slot ticks and a decode. The
     writes must change nothing, so every index step, tick, count, log and cycle register must still land."""
     env = SpecEnv(dut, seed=710)
     await env.start()
@@ -1016,7 +1018,7 @@ async def ro_writes_in_traffic(dut):
     ticks = cocotb.start_soon(ticker(env, stop))
 
     # PHASE 1: JOBS WITHOUT A BANK, WITH TICKS
-    counts = {"MALFORMED": 0, "UNSUPPORTED": 0, "FETCH": 0}
+    counts = {"MALFORMED": 0, "FETCH": 0}
     failed = None
     for t in range(40):
         if t % 5 == 4:
@@ -1044,7 +1046,7 @@ async def ro_writes_in_traffic(dut):
             job.payload_addr = env.alloc(8)
             raw = job.pack(env.junk())
             expected = J.empty_job(raw, 1)
-            counts["MALFORMED" if expected.status == J.JOB_MALFORMED else "UNSUPPORTED"] += 1
+            counts["MALFORMED"] += 1
             await env.post_job(1, raw, f"refused UCI {t}", job.result_addr & ((1 << 40) - 8), expected, publish=False)
         else:
             await env.post_uci_at(0x7900 + t, 12 + t, 64 + 8 * t, f"UCI {t}", publish=False)
@@ -1081,12 +1083,13 @@ async def ro_writes_in_traffic(dut):
     await env.expect_reg("FETCH_ERR_INFO", failed, "end")
     await env.expect_reg("FETCH_ERR_ADDR_LO", (env.ring_base[0] + J.DESC_BYTES * failed) & 0xFFFFFFFF, "end")
     await env.expect_reg("FETCH_ERR_ADDR_HI", env.ring_base[0] >> 32, "end")
-    for cause in ("MALFORMED", "UNSUPPORTED", "FETCH"):
+    for cause in ("MALFORMED", "FETCH"):
         await env.expect_reg(f"ERR_COUNT_{cause}", counts[cause], "end")
+    await env.expect_reg(RESERVED_COUNTER, 0, "end")
     for b in (0, 1):
         await env.expect_reg(f"BANK{b}_STATUS", banks.status_word(b), "end")
-    await env.expect_reg("IRQ_STATUS", IRQ["DONE_HIGH"] | IRQ["DONE_LOW"] | IRQ["FETCH_ERROR"] | IRQ["MALFORMED"]
-                         | IRQ["UNSUPPORTED"], "end")
+    await env.expect_reg("IRQ_STATUS", IRQ["DONE_HIGH"] | IRQ["DONE_LOW"] | IRQ["FETCH_ERROR"] | IRQ["MALFORMED"],
+                         "end")
     await env.expect_reg("CTRL", CTRL_ENABLE, "end")
 
     # the writes must have met the updates they could have lost
@@ -1244,8 +1247,8 @@ async def post_cause(env, cause, tag):
         env.ram.add_error("read", base, J.DESC_BYTES, SLVERR, beats=(7,), bursts=1)
         await env.post(0, bytes(env.rng.randrange(256) for _ in range(J.DESC_BYTES)), publish=False)
         return 0
-    if cause == "UNSUPPORTED":
-        await env.post_uci(tag, [tag >> b & 1 for b in range(1013)], 1100, publish=False)
+    if cause == "MALFORMED":
+        await env.post_uci(tag, [tag >> b & 1 for b in range(1013)], 1035, publish=False)
         return 1
     cands = [] if cause == "RESULT" else [Candidate(0, 1, 20, 0), Candidate(2, 1, 30, 1), Candidate(4, 0, 12, 2)]
     job = await env.post_decode(PdcchJob(tag, RNTIS[:2], cands, 4, 0x5000 + tag % 0x100, SCRAMBLE), None, config,
@@ -1263,14 +1266,14 @@ async def post_cause(env, cause, tag):
 
 @cocotb.test()
 async def clears_meet_causes(dut):
-    """ERR_COUNT_FETCH, ERR_COUNT_AXI, ERR_COUNT_RESULT, ERR_COUNT_STALE_SLOT and ERR_COUNT_UNSUPPORTED cleared from
+    """ERR_COUNT_FETCH, ERR_COUNT_AXI, ERR_COUNT_RESULT, ERR_COUNT_STALE_SLOT and ERR_COUNT_MALFORMED cleared from
     two cycles before to two cycles after the cycle of their cause, and the IRQ_STATUS bit of each cleared from one
     cycle before to one after. The clear applies first and the set wins, so both read 1 up to the cycle of the
     cause and 0 after it. The cycle of the cause is where o_irq rises less one."""
     env = await start_meet(dut, seed=713, high_size=4, low_size=4, deadline=15, wait=1, memory="error")
     await env.enable()
     tag = 0x7D00
-    for cause in ("FETCH", "AXI", "RESULT", "STALE_SLOT", "UNSUPPORTED"):
+    for cause in ("FETCH", "AXI", "RESULT", "STALE_SLOT", "MALFORMED"):
         bit = IRQ["STALE_SLOT" if cause == "STALE_SLOT" else f"{cause}_ERROR" if cause in ("FETCH", "AXI", "RESULT")
                   else cause]
         counter = f"ERR_COUNT_{cause}"

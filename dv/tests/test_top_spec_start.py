@@ -179,10 +179,11 @@ LOW_REFUSED = [
     ("N 48", 40, 200, 48, J.MODE_CODE_UCI, J.JOB_MALFORMED),
     ("N 2048", 40, 200, 2048, J.MODE_CODE_UCI, J.JOB_MALFORMED),
     ("N 32 below K", 40, 200, 32, J.MODE_CODE_UCI, J.JOB_MALFORMED),
-    ("A 1013", 1013, 1100, 0, J.MODE_CODE_UCI, J.JOB_UNSUPPORTED),
-    ("A 1706", 1706, 2000, 0, J.MODE_CODE_UCI, J.JOB_UNSUPPORTED),
-    ("A 360 with E 1088", 360, 1088, 0, J.MODE_CODE_UCI, J.JOB_UNSUPPORTED),
-    ("A 1013 with E 10", 1013, 10, 0, J.MODE_CODE_UCI, J.JOB_UNSUPPORTED),
+    ("A 1013 with E 10", 1013, 10, 0, J.MODE_CODE_UCI, J.JOB_MALFORMED),
+    ("A 1013 with E below 2 K_r", 1013, 1035, 0, J.MODE_CODE_UCI, J.JOB_MALFORMED),
+    ("A 1706 with E below 2 K_r", 1706, 1727, 0, J.MODE_CODE_UCI, J.JOB_MALFORMED),
+    ("A 1013 with E 8193", 1013, 8193, 0, J.MODE_CODE_UCI, J.JOB_MALFORMED),
+    ("A 360 with E 1088 and N below K_r", 360, 1088, 128, J.MODE_CODE_UCI, J.JOB_MALFORMED),
 ]
 
 
@@ -205,7 +206,7 @@ async def refused_high(dut):
 
 @cocotb.test()
 async def refused_low(dut):
-    """Every job-level failure of the low ring, MALFORMED and UNSUPPORTED, has CYCLES 0 in its header, sets
+    """Every job-level failure of the low ring, with one code block and with two, has CYCLES 0 in its header, sets
     JOB_CYCLES_LAST to 0 and reads nothing of the payload region that its descriptor names."""
     env = await start_env(dut, seed=802)
     await env.write("CTRL", CTRL_ENABLE)

@@ -10,11 +10,13 @@ from kal_model import job as J
 from kal_model.encoder import encode_uci, uci_pc_counts
 from kal_model.job import UciJob
 from kal_model.job_stim import random_payload
-from kal_rings_env import RingsEnv, peer_uci_bits, rate_matching_class, uci_code_length
+from kal_rings_env import RingsEnv, peer_uci_bits, rate_matching_class, uci_blocks, uci_code_length
 from kal_top_env import REGS
 
 WATCHDOG_CYCLES = 400_000
 HOLD_FOREVER = 1 << 30
+RESERVED_CAUSE = 1 << 10  # reserved cause bit and its counter, both read 0
+RESERVED_COUNTER = 0x0E0
 
 # STIMULUS
 
@@ -182,6 +184,7 @@ TAIL_CASES = [
     (1012, 1040), (1012, 1041), (1012, 1047), (1012, 1048), (1012, 1049), (1012, 1055), (1012, 1087),
     (12, 8160), (20, 8161), (359, 8167), (19, 8168), (100, 8169), (12, 8176), (20, 8177), (359, 8184),
     (19, 8185), (40, 8190), (12, 8192),
+    (1013, 1057), (1706, 8191),  # two blocks and the 0 after them
 ]
 
 
@@ -208,8 +211,9 @@ async def uci_tail_beats(dut):
 # PC BITS AND RANDOM CODES
 
 
-def sweep_cases(draw):
-    """Every A of CRC-6 in each rate-matching class at N = 32 to 1,024, then random codes over the whole range."""
+def sweep_cases(draw, one_block=104, two_blocks=8):
+    """Every A of CRC-6 in each rate-matching class at N = 32 to 1,024, then random codes over the whole range of one
+    code block and of two."""
     cases = []
     for a in range(12, 20):
         k = a + 6
@@ -218,20 +222,27 @@ def sweep_cases(draw):
                 continue
             choices = [e for e in (draw.randint(k + 3, n - 1), draw.randint(n, 8192)) if e >= k + 3]
             cases += [(a, e, n if draw.random() < 0.5 else 0) for e in choices]
-    while len(cases) < 112:
+    while len(cases) < one_block:
         a = draw.choice([draw.randint(20, 40), draw.randint(20, 359), draw.randint(360, 1012)])
         k = a + 11
         high = 1087 if a >= 360 else 8192
         e = draw.randint(k, min(high, draw.choice([2 * k, 4 * k, 8192])))
         n = 0 if draw.random() < 0.6 else draw.choice([n for n in (32, 64, 128, 256, 512, 1024) if n >= k] or [0])
         cases.append((a, e, n))
+    while len(cases) < one_block + two_blocks:
+        a = draw.randint(360, 1706)
+        k_r = (a + 1) // 2 + 11
+        low = max(2 * k_r, 1088 if a < 1013 else 0)
+        e = draw.randint(low, draw.choice([low + 16, 3 * low, 8192]))
+        n = 0 if draw.random() < 0.6 else draw.choice([n for n in (256, 512, 1024) if n >= k_r])
+        cases.append((a, e, n))
     return cases
 
 
 @cocotb.test()
 async def uci_code_sweep(dut):
-    """CRC-6 with PC bits for every A from 12 to 19 below and above N = 32 to 1,024, and random CRC-11 codes, under
-    random consumer stalls."""
+    """CRC-6 with PC bits for every A from 12 to 19 below and above N = 32 to 1,024, and random CRC-11 codes of one
+    and two code blocks, under random consumer stalls."""
     env = await start_env(dut, seed=709)
     rng = np.random.default_rng(709)
     cases = sweep_cases(random.Random(709))
@@ -302,7 +313,7 @@ async def uci_code_shapes(dut):
 
 # (A, E) whose payload ends inside a byte, at a byte, at a beat and one past a beat
 LAYOUT_CASES = [(12, 40), (19, 60), (20, 60), (63, 200), (64, 200), (65, 200), (127, 400), (128, 400),
-                (129, 400), (359, 1000), (1000, 1020), (1012, 1087)]
+                (129, 400), (359, 1000), (1000, 1020), (1012, 1087), (1013, 1100), (1706, 1800)]
 
 
 @cocotb.test()
@@ -466,14 +477,14 @@ async def uci_reset_streaming(dut):
 
 @cocotb.test()
 async def uci_malformed_then_good(dut):
-    """Job-level failures and segmented payloads queued behind a held packet are not fetched until it has left, then
-    each ends with its header alone and a good job sends its packet. The counters, IRQ_STATUS and JOB_CYCLES_LAST
-    follow the records."""
+    """Job-level failures of one and two code blocks queued behind a held packet are not fetched until it has left,
+    then each ends with its header alone, and a two-block job and a good one-block job send their packets. The
+    counters, IRQ_STATUS with the reserved cause bit clear and JOB_CYCLES_LAST follow the records."""
     env = await start_env(dut, seed=706)
     rng = np.random.default_rng(706)
     release = {"open": False}
     ReadyDriver(env, lambda driver, packet, beat: release["open"])
-    await env.write("IRQ_ENABLE", REGS["IRQ_ALL"])
+    await env.write("IRQ_ENABLE", 0xFFF)
     await env.enable()
     held = await post_uci_raw(env, 0x7600, random_payload(rng, 50), 300)
     await env.wait_status(REGS["STATUS_UCI_ACTIVE"])
@@ -496,33 +507,36 @@ async def uci_malformed_then_good(dut):
         (fields(40, 100, mode=J.MODE_CODE_PDCCH, tag=0x760A), J.JOB_MALFORMED),
         (fields(40, 100, mode=0x20 | J.MODE_CODE_PBCH, tag=0x760B), J.JOB_MALFORMED),
         (fields(40, 100, mode=0, tag=0x760C), J.JOB_MALFORMED),
-        (fields(1013, 5, tag=0x760D), J.JOB_UNSUPPORTED),  # segmentation ahead of the E check
-        (fields(360, 1088, 7, tag=0x760E), J.JOB_UNSUPPORTED),  # and ahead of the N check
-        (fields(1706, 8192, tag=0x760F), J.JOB_UNSUPPORTED),
+        (fields(1013, 5, tag=0x760D), J.JOB_MALFORMED),  # two blocks decided ahead of the E check
+        (fields(360, 1088, 7, tag=0x760E), J.JOB_MALFORMED),  # and ahead of the N check
+        (fields(1706, 1727, tag=0x760F), J.JOB_MALFORMED),  # E = 2 K_r - 1
     ]
     jobs = []
     for c, (raw_fields, status) in enumerate(refused):
         jobs.append(await post_low_raw(env, raw_fields, f"refused 0x{raw_fields[0][1]:x}"))
         assert jobs[-1].expected.status == status, jobs[-1].label
+    segmented = await post_uci_raw(env, 0x7611, random_payload(rng, 1706), 8192)
     good = await post_uci_raw(env, 0x7610, random_payload(rng, 19), 215)
     await ClockCycles(dut.clk, 1500)
-    early = [job.label for job in jobs + [good] if env.fetched(job) is not None]
+    early = [job.label for job in jobs + [segmented, good] if env.fetched(job) is not None]
     if early:
         env.mismatches.append(f"fetched with the previous packet held: {early}")
     release["open"] = True
-    await run_and_check(env, [held] + jobs + [good], "malformed behind a held packet")
+    await run_and_check(env, [held] + jobs + [segmented, good], "malformed behind a held packet")
 
-    malformed = sum(job.expected.status == J.JOB_MALFORMED for job in jobs)
-    unsupported = len(jobs) - malformed
-    for name, want in (("ERR_COUNT_MALFORMED", malformed), ("ERR_COUNT_UNSUPPORTED", unsupported),
-                       ("ERR_COUNT_AXI", 0), ("ERR_COUNT_FETCH", 0), ("ERR_COUNT_RESULT", 0)):
+    for name, want in (("ERR_COUNT_MALFORMED", len(jobs)), ("ERR_COUNT_AXI", 0), ("ERR_COUNT_FETCH", 0),
+                       ("ERR_COUNT_RESULT", 0), (RESERVED_COUNTER, 0)):
         got = await env.read(name)
         if got != want:
-            env.mismatches.append(f"{name} {got}, expected {want}")
+            env.mismatches.append(f"{name if isinstance(name, str) else f'offset 0x{name:03x}'} {got}, "
+                                  f"expected {want}")
     irq = await env.read("IRQ_STATUS")
-    want_irq = REGS["IRQ_DONE_LOW"] | REGS["IRQ_MALFORMED"] | REGS["IRQ_UNSUPPORTED"]
+    want_irq = REGS["IRQ_DONE_LOW"] | REGS["IRQ_MALFORMED"]
     if irq != want_irq:
         env.mismatches.append(f"IRQ_STATUS 0x{irq:x}, expected 0x{want_irq:x}")
+    enabled = await env.read("IRQ_ENABLE")
+    if enabled != 0xFFF & ~RESERVED_CAUSE:
+        env.mismatches.append(f"IRQ_ENABLE 0x{enabled:x} after a write of 0xFFF")
     if not int(dut.o_irq.value):
         env.mismatches.append("o_irq low with causes pending under IRQ_ENABLE")
 
@@ -582,12 +596,16 @@ async def uci_abort_last_beat(dut):
 
 
 def test_uci_spec_peer_cases():
-    """Every OK case of this file, the model against the py3gpp chain, without simulation."""
+    """Every OK case of this file, the model against the py3gpp chain, without simulation, and two-block codes with
+    and without an explicit N in the sweep."""
     rng = np.random.default_rng(700)
-    cases = [(a, e, 0) for a, e in TAIL_CASES + LAYOUT_CASES] + [case[:3] for case in TRIANGULAR_CASES]
-    cases += sweep_cases(random.Random(709))
+    sweep = sweep_cases(random.Random(709))
+    segmented = [n for a, e, n in sweep if uci_blocks(a, e) == 2]
+    assert len(segmented) == 8 and 0 < segmented.count(0) < 8, sweep[-8:]
+    cases = [(a, e, 0) for a, e in TAIL_CASES + LAYOUT_CASES] + [case[:3] for case in TRIANGULAR_CASES] + sweep
     cases += [case[:3] for case in EXPLICIT_N_CASES] + [(40, 270, 0), (12, 513, 0), (100, 1000, 0), (19, 333, 0),
-                                                        (200, 650, 0), (1012, 1060, 0), (1000, 1030, 0)]
+                                                        (200, 650, 0), (1012, 1060, 0), (1000, 1030, 0),
+                                                        (1706, 8192, 0)]
     for a, e, n in cases:
         payload = random_payload(rng, a)
         assert J.job_check({"mode": J.MODE_CODE_UCI, "a": a, "e": e, "n": n}, 1) == J.JOB_OK, (a, e, n)
@@ -602,12 +620,14 @@ def test_uci_spec_peer_cases():
 @cocotb.test()
 async def uci_abort_in_encoding(dut):
     """CTRL.ABORT a quarter of the way from the last payload beat to the first coded beat, as measured on the same
-    job run before, for the largest code and the largest A. The job ends ABORTED with its header alone and no beat,
-    and the next job runs once ENABLE is set again."""
+    job run before, for the largest code and the largest A of one code block and of two, and three quarters of the
+    way for two blocks. The job ends ABORTED with its header alone and no beat, and the next job runs once ENABLE is
+    set again."""
     env = await start_env(dut, seed=708)
     rng = np.random.default_rng(708)
     ReadyDriver(env, lambda driver, packet, beat: 1)
-    for case, (a, e, n) in enumerate(((12, 8192, 1024), (1012, 1087, 0), (300, 1000, 0))):
+    cases = ((12, 8192, 1024, 1), (1012, 1087, 0, 1), (300, 1000, 0, 1), (1706, 8192, 0, 1), (1706, 8192, 0, 3))
+    for case, (a, e, n, quarters) in enumerate(cases):
         payload = random_payload(rng, a)
         beats = (a + 63) // 64
 
@@ -629,10 +649,11 @@ async def uci_abort_in_encoding(dut):
                 raise env.failure(f"{aborted.label}: payload never read")
             await ClockCycles(dut.clk, 1)
         read_end = env.cycle
-        await ClockCycles(dut.clk, max(0, span // 4 - 6))
+        await ClockCycles(dut.clk, max(0, span * quarters // 4 - 6))
         await env.write("CTRL", REGS["CTRL_ENABLE"] | REGS["CTRL_ABORT"])
         written = env.cycle - read_end
-        assert written < span // 2, f"{aborted.label}: abort written {written} cycles after the payload, span {span}"
+        assert written < span * (quarters + 1) // 4, \
+            f"{aborted.label}: abort written {written} cycles after the payload, span {span}"
         for _ in range(200):
             if not await env.read("CTRL") & REGS["CTRL_ENABLE"]:
                 break
