@@ -382,8 +382,13 @@ class RingsEnv(TopEnv):
                 first = int(np.flatnonzero(np.asarray(job.bits) != want)[0])
                 self.mismatches.append(f"{label}: model differs from the py3gpp chain ({mode}, N={n}) from coded bit "
                                        f"{first}")
-            if job.expected.n != n:
-                self.mismatches.append(f"{label}: model N {job.expected.n}, py3gpp chain N {n}")
+            a, e = d["a"], d["e"]
+            blocks = uci_blocks(a, e)
+            k = (a + 1) // 2 + 11 if blocks == 2 else a + int(uci_crc_name(a))
+            header = (job.expected.blocks, job.expected.k, job.expected.e, job.expected.n)
+            if header != (blocks, k, e // blocks, n):
+                self.mismatches.append(f"{label}: model header BLOCKS, K, E, N {header}, expected "
+                                       f"{(blocks, k, e // blocks, n)}")
 
     def check_uci_stream(self, uci_jobs, peer=True):
         """Every OK UCI job has one packet, in ring order, and nothing else left the port."""

@@ -273,7 +273,7 @@ def uci_cases():
     draw = random.Random(2021)
     while len(cases) < len(UCI_N1024) + len(UCI_EDGES) + ONE_BLOCK_DRAWS:
         a = draw.choice([draw.randint(12, 19), draw.randint(20, 359), draw.randint(360, 1012)])
-        k, n_pc = J.uci_sizes(a)
+        k, n_pc = (a + 6, 3) if a <= 19 else (a + 11, 0)
         high = 1087 if a >= 360 else 8192
         if k + n_pc > high:
             continue
