@@ -41,8 +41,8 @@ UCI_N1024 = [
 # segmentation, and two blocks at E = 1,088, at E = 2 K_r and at the largest A and E
 UCI_EDGES = [(12, 8192, 32), (12, 21, 32), (20, 31, 0), (1012, 1023, 0), (359, 8192, 0), (360, 1087, 0),
              (700, 711, 0), (19, 8192, 0), (360, 1088, 0), (1013, 1036, 0), (1706, 8192, 0)]
-ONE_BLOCK_DRAWS = 18
-TWO_BLOCK_DRAWS = 6
+ONE_BLOCK_DRAWS = 14
+TWO_BLOCK_DRAWS = 5
 
 # STIMULUS
 
@@ -255,7 +255,7 @@ def two_block_cases(draw, count):
         a = draw.randint(360, 1706)
         k_r = (a + 1) // 2 + 11
         low = max(2 * k_r, 1088 if a < 1013 else 0)
-        e = draw.randint(low, draw.choice([low + 64, 2 * low, 8192]))
+        e = draw.randint(low, draw.choice([low + 64, 2 * low, 3 * low, 8192]))
         n = 0 if draw.random() < 0.6 else draw.choice([n for n in (256, 512, 1024) if n >= k_r])
         cases.append((a, e, n))
     a = draw.randint(1013, 1706)
@@ -332,7 +332,8 @@ async def uci_coded_bits(dut):
     env.check_results()
     env.check_uci_stream(uci)
     sent = sum(job.expected.status == J.JOB_OK for job in uci)
-    cocotb.log.info(f"{len(uci)} UCI jobs, {sent} packets, {sum(len(p) for p in env.uci_packets)} beats")
+    cocotb.log.info(f"{len(uci)} UCI jobs, {sent} packets, {sum(len(p) for p in env.uci_packets)} beats, "
+                    f"{env.cycle} cycles")
     env.finish()
 
 

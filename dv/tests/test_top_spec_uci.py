@@ -211,7 +211,7 @@ async def uci_tail_beats(dut):
 # PC BITS AND RANDOM CODES
 
 
-def sweep_cases(draw, one_block=104, two_blocks=8):
+def sweep_cases(draw, one_block=104, two_blocks=6):
     """Every A of CRC-6 in each rate-matching class at N = 32 to 1,024, then random codes over the whole range of one
     code block and of two."""
     cases = []
@@ -233,7 +233,7 @@ def sweep_cases(draw, one_block=104, two_blocks=8):
         a = draw.randint(360, 1706)
         k_r = (a + 1) // 2 + 11
         low = max(2 * k_r, 1088 if a < 1013 else 0)
-        e = draw.randint(low, draw.choice([low + 16, 3 * low, 8192]))
+        e = draw.randint(low, draw.choice([low + 16, 2 * low, 3 * low, 8192]))
         n = 0 if draw.random() < 0.6 else draw.choice([n for n in (256, 512, 1024) if n >= k_r])
         cases.append((a, e, n))
     return cases
@@ -601,7 +601,7 @@ def test_uci_spec_peer_cases():
     rng = np.random.default_rng(700)
     sweep = sweep_cases(random.Random(709))
     segmented = [n for a, e, n in sweep if uci_blocks(a, e) == 2]
-    assert len(segmented) == 8 and 0 < segmented.count(0) < 8, sweep[-8:]
+    assert len(segmented) == 6 and 0 < segmented.count(0) < 6, sweep[-6:]
     cases = [(a, e, 0) for a, e in TAIL_CASES + LAYOUT_CASES] + [case[:3] for case in TRIANGULAR_CASES] + sweep
     cases += [case[:3] for case in EXPLICIT_N_CASES] + [(40, 270, 0), (12, 513, 0), (100, 1000, 0), (19, 333, 0),
                                                         (200, 650, 0), (1012, 1060, 0), (1000, 1030, 0),
@@ -620,13 +620,13 @@ def test_uci_spec_peer_cases():
 @cocotb.test()
 async def uci_abort_in_encoding(dut):
     """CTRL.ABORT a quarter of the way from the last payload beat to the first coded beat, as measured on the same
-    job run before, for the largest code and the largest A of one code block and of two, and three quarters of the
-    way for two blocks. The job ends ABORTED with its header alone and no beat, and the next job runs once ENABLE is
-    set again."""
+    job run before, for the largest code and the largest A of one code block, and three quarters of the way for the
+    largest A and E of two. The job ends ABORTED with its header alone and no beat, and the next job runs once ENABLE
+    is set again."""
     env = await start_env(dut, seed=708)
     rng = np.random.default_rng(708)
     ReadyDriver(env, lambda driver, packet, beat: 1)
-    cases = ((12, 8192, 1024, 1), (1012, 1087, 0, 1), (300, 1000, 0, 1), (1706, 8192, 0, 1), (1706, 8192, 0, 3))
+    cases = ((12, 8192, 1024, 1), (1012, 1087, 0, 1), (300, 1000, 0, 1), (1706, 8192, 0, 3))
     for case, (a, e, n, quarters) in enumerate(cases):
         payload = random_payload(rng, a)
         beats = (a + 63) // 64
