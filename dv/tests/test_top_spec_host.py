@@ -466,7 +466,7 @@ async def lite_channels_apart(dut):
     manager = env.axil
     rng = env.rng
     names = ("METRIC_THR", "SHADOW_MARGIN", "ERASE_THR", "IRQ_ENABLE")
-    masks = {"METRIC_THR": 0xFFFF, "SHADOW_MARGIN": 0xFFF, "ERASE_THR": 0x3FFF, "IRQ_ENABLE": 0xFFF}
+    masks = {"METRIC_THR": 0xFFFF, "SHADOW_MARGIN": 0xFFF, "ERASE_THR": 0x3FFF, "IRQ_ENABLE": IRQ_ALL}
     history = {name: [(-10, await env.read(OFFSET[name]))] for name in names}
     accesses = []
 
