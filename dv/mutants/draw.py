@@ -49,6 +49,8 @@ TESTS = {
     "kal_axi_rd": "dv/tests/test_jobq.py::test_jobq",
     "kal_jobq": "dv/tests/test_jobq.py::test_jobq",
     "kal_jobq_desc": "dv/tests/test_jobq.py::test_jobq",
+    "kal_jobq_engine": "dv/tests/test_jobq.py::test_jobq",
+    "kal_jobq_fetch": "dv/tests/test_jobq.py::test_jobq",
     "kal_jobq_wr": "dv/tests/test_jobq.py::test_jobq",
     "kal_regs": "dv/tests/test_regs.py::test_kal_regs",
     "kal_llr_bank": "dv/tests/test_llr_in.py::test_llr_in",
