@@ -520,9 +520,12 @@ equal ``nrBCH``.
    * - uci_corners
      - The smallest and largest E of each CRC branch, E = K + n_PC at
        N = 1,024, N = K, and both sides of n_PC^wm, of 16K = 7E, of E = N and
-       of the N selection rule. One coded bit in the last beat. Jobs refused
-       at each limit of A, E and N and at both segmentation thresholds,
-       including segmentation found before the E and N checks.
+       of the N selection rule. One coded bit in the last beat. Seven
+       two-block jobs (the thresholds, odd A and E, E = 2 K_r, puncturing, an
+       explicit N, both sides of an N step on E_r). Jobs refused at each limit
+       of A, E and N, on both sides of the two-block decision, including a
+       two-block decision made before the E and N checks (A = 1,013 with
+       E = 5).
      - 305
    * - descriptor_edges
      - Entries with K = E at N = 32, 64 and 128, K = N, both sides of 4E = 3N
@@ -593,8 +596,9 @@ in the test, and results come from the job model.
        taken, with ``rvalid`` low after that edge.
      - 302
    * - irq_causes
-     - MALFORMED, STALE_SLOT, UNSUPPORTED, OVERFLOW and ABORT_DONE with the
-       exact IRQ_STATUS and all nine counters, and ``o_irq`` under each
+     - MALFORMED, STALE_SLOT, OVERFLOW and ABORT_DONE with the exact
+       IRQ_STATUS and all eight counters, the reserved bit 10 refused by
+       IRQ_ENABLE and unchanged by a W1C, and ``o_irq`` under each
        single-cause mask and its complement. W1C and WC without strobes and
        on other bytes, a bit raised again after a clear, no count for an
        attempt-level MALFORMED, and DROPPED_BEATS. A W1C of IRQ_STATUS and a
@@ -727,7 +731,7 @@ cycle in which the decode ends, because the specification names no other.
      - 407
    * - abort_meets_read
      - CTRL.ABORT with a descriptor read (PDCCH, PBCH, empty PDCCH, UCI,
-       malformed and unsupported), a 40-entry candidate-list read or a
+       two-block and malformed two-block), a 40-entry candidate-list read or a
        16-beat UCI payload read held in flight.
      - 408
    * - ctrl_write_at_abort_done
@@ -1022,7 +1026,8 @@ attempts'.
      - 712
    * - clears_meet_causes
      - The counters of FETCH_ERROR, AXI_ERROR, RESULT_ERROR, STALE_SLOT and
-       UNSUPPORTED cleared from two cycles before to two after their cause, and
+       MALFORMED (raised by a low-ring two-block job) cleared from two cycles
+       before to two after their cause, and
        each IRQ_STATUS bit from one before to one after, with the cause's cycle
        taken from the rise of ``o_irq``.
      - 713
@@ -1098,8 +1103,9 @@ planned stall was not reached.
        reset, then one correct packet.
      - 705
    * - uci_malformed_then_good
-     - Twelve job-level failures and three segmented payloads behind a held
-       packet, not fetched until it leaves, then a good job. Counters,
+     - Twelve job-level failures and three malformed two-block payloads
+       behind a held packet, not fetched until it leaves, then a good job and
+       the largest two-block job. Counters,
        IRQ_STATUS, ``o_irq`` and JOB_CYCLES_LAST.
      - 706
    * - uci_abort_last_beat
@@ -1146,8 +1152,8 @@ with the model.
      - 801
    * - refused_low
      - Every job-level failure of the low ring, PDCCH and PBCH modes, A, E and
-       N out of range, and four UNSUPPORTED payloads, one with an E that also
-       fails. CYCLES 0, JOB_CYCLES_LAST 0, and the payload region never read.
+       N out of range, and five malformed two-block payloads (E below 2 K_r,
+       E = 10, E above 8,192, N below K_r). CYCLES 0, JOB_CYCLES_LAST 0, and the payload region never read.
      - 802
    * - ended_before_start
      - ABORTED with the descriptor read held (PDCCH, PBCH, UCI) or the list
@@ -1565,6 +1571,12 @@ RTL modules, so the RTL carries none of them.
      - an AXI4 address channel held by the interconnect
    * - enc_out_long_stall
      - the UCI stream stalled for 64 cycles (R6)
+   * - enc_two_blocks
+     - a UCI packet of two code blocks is buffered
+   * - enc_two_blocks_odd_a, enc_two_blocks_odd_e
+     - the same with an odd A (a filler bit) or an odd E (a final 0 bit)
+   * - enc_block_inside_word
+     - the same with E_r not a multiple of 32, so one beat carries both blocks
 
 The last run merged 98 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
