@@ -1643,8 +1643,19 @@ until it is taken out of the table. The cause of each row is written to
   kal_dec formed from the trace. kal_list now ranks the paths and forms that
   outcome, and a third draw (seed ``kalmia-scl mutants draw 3``, ``--add
   --changed-since 1797ec0 --per-class 2``) took rows 39 to 42 from the lines
-  that this change added, two in control logic and two in datapath. The table
-  has 40 rows.
+  that this change added, two in control logic and two in datapath.
+- Rows 43 to 46 come from a fourth draw (seed ``kalmia-scl mutants draw 4``,
+  ``--add --changed-since ee452f4 --per-class 2``) over the lines that the
+  two-block UCI work added, after draw.py had named test_jobq.py as the test
+  of the new kal_jobq_engine and kal_jobq_fetch files. Rows 43 and 46 fall on
+  lines that moved into kal_jobq_engine when kal_jobq was split. Row 45 halves
+  E twice for a two-block job, so it runs test_enc_blocks.py, because
+  test_enc.py starts one-block jobs only. Row 2 left the table because its
+  kal_enc_crc line went with the two-block rework, and row 5 moved to its
+  statement's new text, in which ``pass_start`` stands for ``i_start``. Run
+  alone with every row of kal_enc, kal_jobq and kal_regs (``--ids``), all 15
+  were killed, each test passing unmutated in the same run. The table has 43
+  rows.
 - Rows 33 and 34 fault the request multiplexer of kal_cons. In row 33 the
   other port's ``n_pc_wm`` passes with a build, and in row 34 the encoder's
   swap is dropped. Rows 35 and 36 fault the result writer's turn in kal_jobq.
