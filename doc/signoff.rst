@@ -577,12 +577,18 @@ clock-tree synthesis and after global routing together. At the fast corner:
      - 64 (64 from input ports)
      - 745 (741 from input ports)
      - 816
+   * - kal_regs
+     - 0.26 / 0.29 / 0.30 ns
+     - 222
+     - 20 (20 from input ports)
+     - 202 (201 from input ports)
+     - 211
    * - kal_jobq
-     - 0.71 / 0.84 / 1.06 ns
-     - 703
-     - 304 (53 from input ports)
-     - 399 (201 from input ports)
-     - 802
+     - 0.80 / 0.89 / 1.10 ns
+     - 643
+     - 239 (2 from input ports)
+     - 404 (140 from input ports)
+     - 695
    * - kal_llr_in
      - 0.87 / 0.95 / 1.13 ns
      - 4,177
@@ -643,10 +649,10 @@ comes from its passing run with that margin, kal_dec's from its passing run on
 its present RTL, and those of kal_list, kal_tree, kal_rrec, kal_enc and
 kal_sort from their passing runs under the present settings. kal_llr_in's
 second run at 0.1 ns had 414 endpoints below the margin, 380 of them made by
-the logic, and 427 hold buffers. kal_regs has not been run through
-``make hold-cause``, because its run folder was not kept.
+the logic, and 427 hold buffers. The rows of kal_regs and kal_jobq come from
+their passing runs on the RTL with two-block UCI encoding.
 
-The logic makes most endpoints in kal_dec, kal_jobq, kal_llr_in, kal_cons,
+The logic makes most endpoints in kal_regs, kal_dec, kal_jobq, kal_llr_in, kal_cons,
 kal_list, kal_tree, kal_rrec, kal_enc and kal_sort, so the clock-tree settings
 stay at the defaults of the flow. In kal_leaf and kal_srch the tree makes most
 of them, but they cost only 95 and 398 hold buffers, and both units pass. On
@@ -666,12 +672,22 @@ files. kal_list, kal_tree, kal_rrec, kal_enc and kal_sort are described with
 the routing settings above, and the runs of the others
 (``make pnr UNIT=<unit>``) were as follows.
 
-- kal_regs took 32 min, with 183 hold buffers where its former run needed
-  993, and detailed routing reached 0 in 6 iterations from 4,473 violations.
-- kal_jobq's run is its first on its RTL after the deadline and bank-lock
-  fixes. It took 1 h 33 min from synthesis to the final report, side by side
-  with kal_srch's run with 4 cores each and with simulation and synthesis
-  builds beside them.
+- kal_regs and kal_jobq were laid out again on the RTL with two-block UCI
+  encoding, in which kal_regs drops the reserved interrupt cause and its
+  counter and kal_jobq is split into kal_jobq_fetch, kal_jobq_engine and its
+  former submodules. Both passed in their first run.
+- kal_regs ran with 2 cores beside simulation builds and took 16 min from
+  synthesis to the final report, with 211 hold buffers. Global routing used
+  31.6% / 32.3% / 1.7% / 2.6% of Metal2 to Metal5, and detailed routing reached
+  0 in 6 iterations from 4,466 violations. Its run before the change took
+  32 min, with 183 hold buffers.
+- kal_jobq ran with 4 cores beside kal_enc's run and simulations and took
+  51 min, of which detailed routing took 37 min. It needed 674 hold buffers
+  after clock-tree synthesis and 21 after global routing. Global routing used
+  23.3% / 25.9% / 0.8% / 1.4% of Metal2 to Metal5, and detailed routing went
+  from 21,131 violations to 0 in 6 iterations, then to 0 again after each of
+  two antenna repair rounds. Its run before the change took 1 h 33 min beside
+  kal_srch's run.
 - kal_llr_in passes in its third run, the first with the 0.2 ns hold margin,
   with 4,444 hold buffers and +0.592 ns of setup slack after global routing.
   Its worst fast-corner hold path ends on a data pin of the SRAM macro, from
@@ -794,7 +810,6 @@ Not run
 - No top-level layout or top-level clock tree has been built, so the hold
   budget at the unit boundaries rests on the reference flops being clocked
   together.
-- ``make hold-cause`` has not been run on kal_regs.
 - The equivalence run of kal_cons against its build without LOG_N_MAX did not
   finish, so the two are equal only as far as the tests show.
 - The netlist of ``make synth`` has not been simulated to the end, and the
