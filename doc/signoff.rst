@@ -652,9 +652,9 @@ second run at 0.1 ns had 414 endpoints below the margin, 380 of them made by
 the logic, and 427 hold buffers. The rows of kal_regs and kal_jobq come from
 their passing runs on the RTL with two-block UCI encoding.
 
-The logic makes most endpoints in kal_regs, kal_dec, kal_jobq, kal_llr_in, kal_cons,
-kal_list, kal_tree, kal_rrec, kal_enc and kal_sort, so the clock-tree settings
-stay at the defaults of the flow. In kal_leaf and kal_srch the tree makes most
+The logic makes most endpoints in kal_regs, kal_dec, kal_jobq, kal_llr_in,
+kal_cons, kal_list, kal_tree, kal_rrec, kal_enc and kal_sort, so the clock-tree
+settings stay at the defaults of the flow. In kal_leaf and kal_srch the tree makes most
 of them, but they cost only 95 and 398 hold buffers, and both units pass. On
 kal_jobq's tree of an earlier run the same count at the former 0.2 ns margin
 gave 7,081 endpoints, 7,035 of them made by the logic, most of them a flop
