@@ -40,7 +40,7 @@ def two_block_peer(payload, e, n_field=0):
     payload = np.asarray(payload, dtype=np.int64)
     padded = np.concatenate([np.zeros(len(payload) & 1, dtype=np.int64), payload])
     half = len(padded) // 2
-    parts = [peer_uci_bits(padded[r * half:(r + 1) * half], e // 2, n_field)[0] for r in (0, 1)]
+    parts = [peer_uci_bits(padded[r * half:(r + 1) * half], e // 2, n_field, blocks=1)[0] for r in (0, 1)]
     return np.concatenate(parts + [np.zeros(e & 1, dtype=np.int64)])
 
 
