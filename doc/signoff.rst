@@ -688,6 +688,25 @@ the routing settings above, and the runs of the others
   from 21,131 violations to 0 in 6 iterations, then to 0 again after each of
   two antenna repair rounds. Its run before the change took 1 h 33 min beside
   kal_srch's run.
+- kal_enc (LOG_N_MAX = 9) was laid out on the same RTL with 4 cores beside
+  kal_jobq's run, and its first run took 1 h 20 min. It routed with no
+  violation (global routing used 26.2% / 27.4% / 6.4% / 6.1% of Metal2 to
+  Metal5, and detailed routing went from 23,214 violations to 0 in 8
+  iterations and three antenna rounds), with 37,246 cells and +0.952 ns of
+  slow-corner setup slack. It missed hold at both corners, by 0.362 ns at the
+  slow corner and 0.156 ns at the fast corner, on ``B_ADDR[4]`` of the SRAM
+  macro from ``u_out.read_r[4]``. After global routing the same path had
+  +0.23 ns at the slow corner, with the launching flop's clock at 1.70 ns and
+  the macro's at 1.60 ns. In the routed design the flop's clock arrived at
+  1.11 ns and the macro's at 1.44 ns, behind the 13 delay buffers with which
+  clock-tree synthesis had balanced the macro against the register tree. The
+  register clock leaves drove up to 18 flops each, and their estimated latency
+  fell by about 0.6 ns once routed, while the macro's chain of single-load
+  buffers fell by 0.16 ns. The hold repair after global routing saw +0.23 ns
+  on this path and added nothing to it, and the flow repairs hold no more
+  after detailed routing. The second run therefore clusters the register
+  sinks by 8 (``PNR_CTS_CLUSTER_SIZE_kal_enc`` in ``syn/config.mk``), so that
+  the leaf nets the tree is balanced on are short.
 - kal_llr_in passes in its third run, the first with the 0.2 ns hold margin,
   with 4,444 hold buffers and +0.592 ns of setup slack after global routing.
   Its worst fast-corner hold path ends on a data pin of the SRAM macro, from
