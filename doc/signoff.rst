@@ -698,7 +698,7 @@ the routing settings above, and the runs of the others
   macro from ``u_out.read_r[4]``. After global routing the same path had
   +0.23 ns at the slow corner, with the launching flop's clock at 1.70 ns and
   the macro's at 1.60 ns. In the routed design the flop's clock arrived at
-  1.11 ns and the macro's at 1.44 ns, behind the 13 delay buffers with which
+  1.11 ns and the macro's at 1.44 ns, behind the 11 delay buffers with which
   clock-tree synthesis had balanced the macro against the register tree. The
   register clock leaves drove up to 18 flops each, and their estimated latency
   fell by about 0.6 ns once routed, while the macro's chain of single-load
