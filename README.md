@@ -15,8 +15,11 @@ and it encodes uplink UCI. The RTL is hand-written SystemVerilog for IHP SG13G2 
 
 ## Release
 
-This is release 1.0. Every unit of kal_top passes its layout at 96 MHz under the present files (section Layout), and
-every unit netlist leaves reset from X and runs the PDCCH job in kal_top.
+Release 1.0 is the last named release. Since then the block encodes UCI payloads that need code-block segmentation as
+two code blocks, which changed kal_enc, kal_jobq and kal_regs. kal_regs and kal_jobq pass their layouts on the present
+RTL, and the netlists of all three leave reset from X and run the PDCCH job and four UCI jobs, two of them with two
+code blocks, in kal_top. kal_enc's layout on the present RTL misses hold (Known issues), so release 1.1 is not named
+yet.
 
 ## Features
 
@@ -124,14 +127,15 @@ hold slack at either corner in the routed design. Antenna violations are reporte
 | kal_list | L=4, LOG_N_MAX=8 | 57,701 | 710,356 | +0.911 / +0.356 ns | +5.248 / +0.090 ns | 0 | 0 | 0 | pass |
 | kal_tree | L=4, LOG_N_MAX=6 | 47,918 | 609,940 | +0.698 / +0.340 ns | +5.248 / +0.076 ns | 0 | 0 | 0 | pass |
 | kal_rrec | LOG_N_MAX=8 | 60,083 | 828,992 | +0.195 / +0.352 ns | +5.584 / +0.070 ns | 0 | 0 | 1 | pass |
-| kal_enc | LOG_N_MAX=9 | 38,050 | 524,677 | +0.930 / +0.186 ns | +5.030 / +0.049 ns | 0 | 0 | 0 | pass |
+| kal_enc | LOG_N_MAX=9 | 37,246 | 524,407 | +0.952 / -0.362 ns | +5.017 / -0.156 ns | 0 | 0 | 0 | fail (hold) |
 | kal_sort | L=4 | 33,649 | 393,961 | +0.689 / +0.288 ns | +5.166 / +0.044 ns | 0 | 0 | 0 | pass |
 
-The gate-level checks run on the unit netlists of `make synth-unit`. Every unit netlist leaves reset from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with every unit netlist in place of its RTL, in six groups (`make gls-top`).
+The gate-level checks run on the unit netlists of `make synth-unit`. Every unit netlist leaves reset from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with every unit netlist in place of its RTL, in six groups (`make gls-top`). The netlists of kal_regs, kal_jobq and kal_enc were made again from the two-block RTL and passed both checks, in the groups of kal_regs, kal_jobq, kal_llr_in and kal_dec and of kal_leaf and kal_enc, with the UCI test's two jobs of two code blocks.
 
 ## Known issues
 
-- The SRAM address pins of kal_enc and kal_llr_in lose hold slack between the last hold repair, after global routing, and the routed design, because the flow repairs hold no more after detailed routing. kal_enc passes with +0.049 ns in its second run after missing by 0.009 ns in its first, so a change near its macro can bring the miss back (`make pnr UNIT=kal_enc`).
+- kal_enc's layout on the two-block RTL misses hold by 0.362 ns at the slow corner and 0.156 ns at the fast corner on an address pin of its SRAM macro (`make pnr UNIT=kal_enc`, first run). The register clock tree came out about 0.6 ns faster once routed than the estimate after global routing, on which clock-tree synthesis had delayed the macro clock and the hold repair had been done, and the flow repairs hold no more after detailed routing. The release 1.0 RTL passed with +0.049 ns. The second run clusters the register sinks by 8 (`doc/signoff.rst`).
+- The SRAM address pins of kal_llr_in lose hold slack between the last hold repair, after global routing, and the routed design for the same reason, and kal_llr_in passes with +0.028 ns at the fast corner.
 - One saturated-random attempt in 50,000 passed (AL1, A=15, metric 184 against a gate of 216, `dv/stats.py false-detection`), which is at the target of one in 50,000 and leaves no margin to it.
 - Near-RNTI DCIs whose RNTI differs from a listed one in a single bit anywhere passed 6 times in 50,000 at the reset SHADOW_MARGIN of 16, because a margin of 0, which blocks them all, cost about 0.3 dB at AL2 and 0.4 dB at AL8 (`dv/stats.py`).
 - No top-level mode reaches an N=32 code with a single non-frozen leaf (K of 4 or less), because every decode mode carries CRC-24, so only the decoder-core testbench runs that case.
@@ -146,7 +150,8 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - The hold budget at a unit boundary holds only as far as the top-level clock tree clocks the reference flops of neighbouring units together, because each port delay is referenced to one flop of its unit.
 - The gate-level checks run on unit netlists only, because the `make synth` netlist flattens to 2.3 million gates at 10.5 GB and did not finish in a simulator on our build machine.
 - For a unit inside the block `make gls-reset` shows only that its handshakes with other units are known while it is idle after reset, because those are its checked outputs.
-- The UCI test of `make gls-top` has run only in the kal_leaf and kal_enc group and the two groups that hold kal_list and kal_dec, because the other groups last ran before the test was added, so they have run the PDCCH job alone.
+- The UCI test of `make gls-top` with its two jobs of two code blocks has run only in the group of kal_regs, kal_jobq, kal_llr_in and kal_dec and in the kal_leaf and kal_enc group, because only the netlists of kal_regs, kal_jobq and kal_enc changed with two-block encoding. The groups that hold kal_list and kal_dec ran its one-block jobs, and the other groups have run the PDCCH job alone.
+- `make gls-unit UNIT=kal_enc` has not been run on the netlist of the two-block RTL, so the unit tests of two-block jobs have run on the kal_enc netlist only through the two jobs of `make gls-top`.
 - `make gls-unit` runs the unit tests of kal_enc and kal_srch on their full-size netlists only, so the reduced builds of the layout (kal_srch at ATTEMPTS = 12, kal_enc at LOG_N_MAX = 9) have not been run on a netlist.
 - An equivalence run of kal_cons against its build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because kal_jobq accepts 48 and only an assertion checks it, so such builds are used for layout only.
