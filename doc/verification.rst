@@ -1578,7 +1578,7 @@ RTL modules, so the RTL carries none of them.
    * - enc_block_inside_word
      - the same with E_r not a multiple of 32, so one beat carries both blocks
 
-The last run merged 98 runs, and every test passed. The two collision runs of
+The last run merged 143 runs, and every test passed. The two collision runs of
 ``test_cons.py`` stop the simulator on purpose, so their coverage is left out.
 Every file not listed below is at 100 % of both.
 
@@ -1594,9 +1594,9 @@ Every file not listed below is at 100 % of both.
      - 248/251
      - 100/103
      - saturation of the cycle count, the frozen-run counter at its limit
-   * - kal_jobq.sv
-     - 323/324
-     - 110/111
+   * - kal_jobq_engine.sv
+     - 287/288
+     - 108/109
      - job cycle count at its limit
    * - kal_list.sv
      - 258/260
@@ -1608,8 +1608,8 @@ Every file not listed below is at 100 % of both.
      - 77/78
      - a job with an empty candidate list
    * - total
-     - 3368/3375 (99.8 %)
-     - 1338/1345 (99.5 %)
+     - 3417/3424 (99.8 %)
+     - 1365/1372 (99.5 %)
      -
 
 Every cover point above was hit at least once in that run.
