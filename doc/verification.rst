@@ -1699,8 +1699,9 @@ until it is taken out of the table. The cause of each row is written to
   runs, on this pair before the stop outcome got its reset, did not finish.
   This is the second of the two waivers that the table allows.
 
-In the last CI run all 40 rows ran on the RTL with the path ranking. Rows 21
-and 41 survived and are waived, and every other row was killed by its test.
+In the last CI run all 43 rows ran on the RTL with two-block UCI encoding.
+Rows 21 and 41 survived and are waived, and every other row was killed by its
+test.
 
 Gate-level simulation
 ---------------------
