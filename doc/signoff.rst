@@ -668,8 +668,8 @@ Passing layouts
 ---------------
 
 The README gives the final figures of the units that pass under the present
-files. kal_list, kal_tree, kal_rrec, kal_enc and kal_sort are described with
-the routing settings above, and the runs of the others
+files. kal_list, kal_tree, kal_rrec, kal_sort and kal_enc on its release 1.0
+RTL are described with the routing settings above, and the runs of the others
 (``make pnr UNIT=<unit>``) were as follows.
 
 - kal_regs and kal_jobq were laid out again on the RTL with two-block UCI
@@ -700,13 +700,25 @@ the routing settings above, and the runs of the others
   the macro's at 1.60 ns. In the routed design the flop's clock arrived at
   1.11 ns and the macro's at 1.44 ns, behind the 11 delay buffers with which
   clock-tree synthesis had balanced the macro against the register tree. The
-  register clock leaves drove up to 18 flops each, and their estimated latency
-  fell by about 0.6 ns once routed, while the macro's chain of single-load
-  buffers fell by 0.16 ns. The hold repair after global routing saw +0.23 ns
+  flop's clock leaf drove 13 flops, and its latency fell by 0.59 ns from the
+  estimate after global routing to the routed design, while the macro's chain
+  of single-load buffers fell by 0.16 ns. The hold repair after global routing saw +0.23 ns
   on this path and added nothing to it, and the flow repairs hold no more
-  after detailed routing. The second run therefore clusters the register
-  sinks by 8 (``PNR_CTS_CLUSTER_SIZE_kal_enc`` in ``syn/config.mk``), so that
-  the leaf nets the tree is balanced on are short.
+  after detailed routing.
+- kal_enc's second run clustered the register sinks by 8 instead of the
+  flow's default, to keep short the leaf nets that the tree is balanced on.
+  It ran with 8 cores beside a CI run and took about 50 min. Clock-tree synthesis
+  put 13 delay buffers in front of the macro, and the run routed with no
+  violation (23,652 violations to 0), with 38,017 cells and +0.506 ns of
+  slow-corner setup slack. It missed hold by 0.461 ns at the slow corner and
+  0.195 ns at the fast corner, now on ``A_DIN[16]`` of the macro's write port
+  from ``u_rm.flush_r``, with the macro clock at 1.63 ns. The clusters did not
+  help, so ``syn/config.mk`` keeps the settings of the first run, which has
+  the best figures. After the two runs kal_enc's layout on the two-block RTL
+  is a listed miss. A fix would have to keep the macro clock from arriving
+  after its drivers' clocks in the routed design, for example by taking the
+  macro out of the latency balancing or by repairing hold after detailed
+  routing, and neither is among the settings the layouts use.
 - kal_llr_in passes in its third run, the first with the 0.2 ns hold margin,
   with 4,444 hold buffers and +0.592 ns of setup slack after global routing.
   Its worst fast-corner hold path ends on a data pin of the SRAM macro, from

@@ -86,14 +86,6 @@ PNR_HOLD_MARGIN_kal_enc ?= 0.2
 # kal_llr_in missed fast-corner hold by 0.043 ns on those address pins with the 0.1 ns margin, so it gets the same
 PNR_HOLD_MARGIN_kal_llr_in ?= 0.2
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(UNIT)),0.1)
-# kal_enc's first run on the two-block RTL missed hold by 0.36 ns on an SRAM address pin. Its register clock leaves of
-# up to 18 flops had 0.59 ns more latency after global routing than in the routed design, and CTS had delayed the
-# macro clock to match the larger figure, so its address flops launch 0.33 ns before the macro clock. Clusters of
-# 8 sinks keep the leaf nets short, so the estimate the tree is balanced on stays close to the routed latency.
-PNR_CTS_CLUSTER_SIZE_kal_enc ?= 8
-ifneq ($(PNR_CTS_CLUSTER_SIZE_$(UNIT)),)
-export CTS_CLUSTER_SIZE = $(PNR_CTS_CLUSTER_SIZE_$(UNIT))
-endif
 # The clock tree is kept before hold repair (4_1_pre_repair_hold_setup.odb for make hold-cause), and its latency and
 # skew are reported after it
 export CTS_SNAPSHOTS = 1
