@@ -18,8 +18,8 @@ and it encodes uplink UCI. The RTL is hand-written SystemVerilog for IHP SG13G2 
 Release 1.0 is the last named release. Since then the block encodes UCI payloads that need code-block segmentation as
 two code blocks, which changed kal_enc, kal_jobq and kal_regs. kal_regs and kal_jobq pass their layouts on the present
 RTL, and the netlists of all three leave reset from X and run the PDCCH job and four UCI jobs, two of them with two
-code blocks, in kal_top. kal_enc's layout on the present RTL misses hold (Known issues), so release 1.1 is not named
-yet.
+code blocks, in kal_top. kal_enc's layout on the present RTL missed hold in both of its runs (Known issues), so
+release 1.1 is not named.
 
 ## Features
 
@@ -134,7 +134,7 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 
 ## Known issues
 
-- kal_enc's layout on the two-block RTL misses hold by 0.362 ns at the slow corner and 0.156 ns at the fast corner on an address pin of its SRAM macro (`make pnr UNIT=kal_enc`, first run). The register clock tree came out about 0.6 ns faster once routed than the estimate after global routing, on which clock-tree synthesis had delayed the macro clock and the hold repair had been done, and the flow repairs hold no more after detailed routing. The release 1.0 RTL passed with +0.049 ns. The second run clusters the register sinks by 8 (`doc/signoff.rst`).
+- kal_enc's layout on the two-block RTL misses hold at the SRAM macro in both runs, at best by 0.362 ns at the slow corner and 0.156 ns at the fast corner on an address pin (`make pnr UNIT=kal_enc`, first run, the row of the layout table). The launching flop's clock came out 0.59 ns earlier once routed than in the estimate after global routing, on which clock-tree synthesis had delayed the macro clock and the hold repair had been done, and the flow repairs hold no more after detailed routing. A second run with clock-tree clusters of 8 sinks missed by 0.461 ns. The release 1.0 RTL passed with +0.049 ns.
 - The SRAM address pins of kal_llr_in lose hold slack between the last hold repair, after global routing, and the routed design for the same reason, and kal_llr_in passes with +0.028 ns at the fast corner.
 - One saturated-random attempt in 50,000 passed (AL1, A=15, metric 184 against a gate of 216, `dv/stats.py false-detection`), which is at the target of one in 50,000 and leaves no margin to it.
 - Near-RNTI DCIs whose RNTI differs from a listed one in a single bit anywhere passed 6 times in 50,000 at the reset SHADOW_MARGIN of 16, because a margin of 0, which blocks them all, cost about 0.3 dB at AL2 and 0.4 dB at AL8 (`dv/stats.py`).
