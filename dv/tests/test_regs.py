@@ -16,7 +16,7 @@ RO, RW, W1C, WC, CTRL = "RO", "RW", "W1C", "WC", "CTRL"
 # name: (offset, access, reset, writable mask, inclusive range of the field or None)
 REGISTERS = {
     "ID": (0x000, RO, 0x4B414C4D, 0, None),
-    "VERSION": (0x004, RO, 0x00010000, 0, None),
+    "VERSION": (0x004, RO, 0x00010001, 0, None),
     "CTRL": (0x008, CTRL, 0, 0x1, None),
     "STATUS": (0x00C, RO, 0, 0, None),
     "IRQ_STATUS": (0x010, W1C, 0, 0xBFF, None),

@@ -31,7 +31,7 @@ COUNTED = CAUSES[2:10]
 # name: offset, access, reset value, field mask, range of a ranged field
 REGISTERS = {
     "ID": (0x000, RO, 0x4B414C4D, 0, None),
-    "VERSION": (0x004, RO, 0x00010000, 0, None),
+    "VERSION": (0x004, RO, 0x00010001, 0, None),
     "CTRL": (0x008, CTRL, 0, CTRL_ENABLE, None),
     "STATUS": (0x00C, RO, 0, 0, None),
     "IRQ_STATUS": (0x010, W1C, 0, IRQ_ALL, None),
