@@ -388,8 +388,8 @@ unchanged. The other fields of the same register still take their new value.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - [31:16] MAJOR = 1, [15:0] MINOR = 0
+     - 0x00010001
+     - [31:16] MAJOR = 1, [15:0] MINOR = 1
    * - 0x008
      - CTRL
      - RW, W1P

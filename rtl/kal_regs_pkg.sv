@@ -120,7 +120,7 @@ package kal_regs_pkg;
 
   // RESET AND RANGES
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h4B41_4C4D;
-  localparam logic [REG_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [REG_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [TICKS_W-1:0] DEADLINE_TICKS_RESET = 4'd1;
   localparam logic [TICKS_W-1:0] WAIT_TICKS_RESET = 4'd2;
   localparam logic [METRIC_FIELD_W-1:0] METRIC_THR_RESET = 16'd512;
