@@ -302,8 +302,8 @@ the engine takes work in this order:
    UCI packet has left ``m_axis_uci``.
 
 A waiting job takes its place under item 1 from the second cycle after the
-``tlast`` handshake of its bank's packet. A low-ring descriptor fetched in the
-cycle before goes ahead of it.
+``tlast`` handshake of its bank's packet. A low-ring descriptor whose read
+address is sent by that cycle goes ahead of it.
 
 A PDCCH job with a candidate count of 0 and a job that is malformed do not wait
 for a bank. They end at once and write their header.
