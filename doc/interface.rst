@@ -298,8 +298,12 @@ the engine takes work in this order:
 2. the next high-ring descriptor, if no high-ring job is fetched and the high
    ring is not empty, which runs at once if its bank is READY and waits
    otherwise;
-3. the next low-ring descriptor, if the low ring is not empty and the previous
-   UCI packet has left ``m_axis_uci``.
+3. the next low-ring descriptor, if no low-ring job is fetched, the low ring is
+   not empty and the previous UCI packet has left ``m_axis_uci``.
+
+A job, or a descriptor read error, counts as fetched until the result writer
+takes it. Item 3 also waits while a high-ring job that waits for the writer
+holds back a further high-ring descriptor.
 
 A waiting job takes its place under item 1 from the second cycle after the
 ``tlast`` handshake of its bank's packet. A low-ring descriptor whose read
@@ -346,9 +350,9 @@ in section UCI encoding and buffers the E coded bits. The job's status is OK
 once the whole packet is buffered. The packet is then offered on
 ``m_axis_uci`` in one AXI4-Stream packet, while the result header is written.
 A UCI job that ends with any other status sends no beat. A packet that has
-started always runs to its ``tlast``, and the next UCI job starts only when
-the previous packet has left the port, so a stalled UCI consumer never blocks
-decode jobs.
+started always runs to its ``tlast``. The next UCI job starts once the previous
+packet has left the port and the result writer has taken the previous job, so
+a stalled UCI consumer never blocks decode jobs.
 
 Registers
 ---------
