@@ -595,7 +595,7 @@ and are cleared by any write.
    * - 2
      - FETCH_ERROR
      - 0x0C0
-     - a descriptor read returned an error
+     - a descriptor read error took its turn at the result writer
    * - 3
      - AXI_ERROR
      - 0x0C4
@@ -1559,10 +1559,10 @@ Descriptor read error
 
 If any beat of a descriptor read carries SLVERR or DECERR, the descriptor is
 discarded and nothing is written, because its result address cannot be
-trusted. Its candidate list or payload is never read. The ring, index and
-address go to FETCH_ERR_*, FETCH_ERROR is raised and counted once for the
-descriptor however many beats fail, and CONSUMER steps once every beat has
-arrived. No DONE bit is set.
+trusted. Its candidate list or payload is never read. When the error takes its
+turn at the result writer, the ring, index and address go to FETCH_ERR_*,
+FETCH_ERROR is raised and counted once for the descriptor however many beats
+fail, and CONSUMER steps. No DONE bit is set.
 
 Job read error
 ~~~~~~~~~~~~~~
@@ -1740,7 +1740,7 @@ cycle. Ring index widths are 12 bits and addresses 40 bits.
    * - ``i_fetch_error``
      - in
      - 1
-     - Pulse: a descriptor read failed
+     - Pulse: a descriptor read error takes its turn at the result writer
    * - ``i_fetch_error_ring``, ``i_fetch_error_index``, ``i_fetch_error_addr``
      - in
      - 1, 12, 40
