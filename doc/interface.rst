@@ -283,9 +283,9 @@ beats.
 - The high ring carries PDCCH and PBCH jobs. The low ring carries UCI jobs.
 - Jobs of one ring run and retire in ring order.
 - The candidate list of a PDCCH job is read right after its descriptor.
-- A job retires when the write response of the last burst of its result has
-  arrived. CONSUMER then steps by one and IRQ_STATUS.DONE_HIGH or DONE_LOW is
-  set.
+- A job retires in the cycle after the write response of the last burst of its
+  result. In that cycle CONSUMER steps by one and IRQ_STATUS.DONE_HIGH or
+  DONE_LOW is set.
 - Fetching stops while CTRL.ENABLE is 0. Jobs already fetched still run and
   retire.
 
@@ -544,11 +544,13 @@ CTRL and STATUS
 ~~~~~~~~~~~~~~~
 
 ENABLE lets the block fetch descriptors. Writing 1 to ABORT starts an abort
-(section Abort) and sets STATUS.ABORTING. The abort is complete when every job
-it ended has retired. Then ENABLE and ABORTING clear and IRQ_STATUS.ABORT_DONE
-is set. While ABORTING is 1, writes to ENABLE and ABORT are ignored, so ENABLE
-reads 1 until the abort is complete if it was 1 before. A single write of
-ENABLE = 1 and ABORT = 1 starts the abort and leaves ENABLE as it was.
+(section Abort) and sets STATUS.ABORTING. The abort is complete in the cycle
+after every job the block held has retired, or two cycles after it takes
+effect when it holds no job. Then ENABLE and ABORTING clear and
+IRQ_STATUS.ABORT_DONE is set. While ABORTING is 1, writes to ENABLE and ABORT
+are ignored, so ENABLE reads 1 until the abort is complete if it was 1 before.
+A single write of ENABLE = 1 and ABORT = 1 starts the abort and leaves ENABLE
+as it was.
 
 .. list-table:: STATUS fields
    :header-rows: 1
@@ -1610,7 +1612,7 @@ as fetched once its read address has been sent, and a read address can still be
 sent in the cycle after the abort takes effect. Such a descriptor is handled as
 one whose read was in flight. Descriptors not yet fetched stay in their rings,
 and CONSUMER points at the first of them. Fetching resumes when software sets
-ENABLE again. An abort with no job held completes at once.
+ENABLE again.
 
 Watchdog
 ~~~~~~~~
@@ -1700,7 +1702,7 @@ cycle. Ring index widths are 12 bits and addresses 40 bits.
    * - ``i_abort_done``
      - in
      - 1
-     - Pulse when every job the abort ended has retired
+     - Pulse when every job the block held has retired
    * - ``o_metric_thr``, ``o_erase_thr``, ``o_norm_target``, ``o_shadow_margin``
      - out
      - 16, 14, 5, 12
