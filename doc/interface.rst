@@ -1660,6 +1660,8 @@ follows.
      - As listed in section Matching and stale slots
    * - Slot tick that expires the bank of a running job in or after the cycle in which CTRL.ABORT takes effect
      - The DEADLINE cause is not raised for the job
+   * - Slot tick that expires the bank of a running job one or two cycles before CTRL.ABORT takes effect
+     - The job ends ABORTED and the DEADLINE cause is raised. An earlier tick ends it OK
    * - Packet that needs a bank a decode job holds
      - ``tready`` stays low on the first beat until the job's decode has finished
    * - Two jobs with the same slot
