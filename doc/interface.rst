@@ -1191,7 +1191,8 @@ The packet's first beat picks its bank:
 1. if both banks are EMPTY or EXPIRED and neither is in use, the bank that was
    not filled last (bank 0 after reset);
 2. otherwise, a bank that is EMPTY or EXPIRED and not in use;
-3. otherwise, the older READY bank if no decode job holds it.
+3. otherwise, the bank that did not complete last, if it is READY and no decode
+   job holds it.
 
 ``s_axis_llr_tready`` is low on a first beat while no bank can be taken. Within
 a packet it is high on every beat.
