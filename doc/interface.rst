@@ -660,8 +660,9 @@ Rings
 
 - BASE_LO and BASE_HI give the 64-byte aligned ring base. Writes to BASE_LO,
   BASE_HI and SIZE are ignored while CTRL.ENABLE or STATUS.BUSY is 1.
-- A write to SIZE that is accepted and in range after the byte merge also
-  clears PRODUCER and CONSUMER of that ring to 0, even if SIZE keeps its value.
+- A write to SIZE with any ``wstrb`` bit set that is in range after the byte
+  merge also clears PRODUCER and CONSUMER of that ring to 0, even if SIZE keeps
+  its value.
 - PRODUCER is always writable. A value of 2^SIZE or more is out of range and
   leaves it unchanged.
 - The block fetches descriptors from CONSUMER plus the jobs it holds up to
