@@ -253,7 +253,8 @@ every ready and valid output (``s_axil_awready``, ``s_axil_wready``,
 ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
 ``s_axis_llr_tready``, ``m_axis_uci_tvalid``) and ``o_irq`` are low, so no port
 accepts or offers a transfer. A reset clears every job, bank, ring index,
-counter and register to the reset values given below.
+counter and register to the reset values given below. One clock edge with
+``rst_n`` low resets the block.
 
 - The first clock edge with ``rst_n`` high may already complete an AXI4-Lite
   address handshake. ``s_axil_awready``, ``s_axil_wready`` and
