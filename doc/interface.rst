@@ -137,7 +137,7 @@ Ports
    * - ``i_slot_tick``
      - in
      - 1
-     - One-cycle pulse per slot, synchronous to ``clk``
+     - One-cycle pulse per slot, synchronous to ``clk``, ticks at least two cycles apart
    * - ``o_irq``
      - out
      - 1
