@@ -1496,8 +1496,9 @@ and v taken from the decoded bits that carry the third and second least
 significant bits of the SFN, which are not scrambled. It then undoes the
 interleaver G(j) of clause 7.1.1. The hit payload is the 32-bit sequence before
 interleaving, ā_0 to ā_31 of clause 7.1.1 (Ā = 24): the BCH transport
-block, then the fourth to first least significant SFN bits, the half-frame bit
-and the three bits ā_29 to ā_31.
+block, whose SFN bits are ā_1 to ā_6, the six most significant SFN bits of the
+MIB of 3GPP TS 38.331, then the fourth to first least significant SFN bits,
+the half-frame bit and the three bits ā_29 to ā_31.
 
 UCI encoding
 ------------
