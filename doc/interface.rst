@@ -303,8 +303,8 @@ the engine takes work in this order:
    not empty and the previous UCI packet has left ``m_axis_uci``.
 
 A job, or a descriptor read error, counts as fetched until the result writer
-takes it. Item 3 also waits while a high-ring job that waits for the writer
-holds back a further high-ring descriptor.
+takes it. Item 3 also waits while a high-ring job or descriptor read error
+that waits for the writer holds back a further high-ring descriptor.
 
 A waiting job takes its place under item 1 from the second cycle after the
 ``tlast`` handshake of its bank's packet. A low-ring descriptor whose read
@@ -547,7 +547,7 @@ CTRL and STATUS
 ENABLE lets the block fetch descriptors. Writing 1 to ABORT starts an abort
 (section Abort) and sets STATUS.ABORTING. The abort is complete in the cycle
 after every job the block held has retired, or two cycles after it takes
-effect when it holds no job. Then ENABLE and ABORTING clear and
+effect when the block holds no job. Then ENABLE and ABORTING clear and
 IRQ_STATUS.ABORT_DONE is set. While ABORTING is 1, writes to ENABLE and ABORT
 are ignored, so ENABLE reads 1 until the abort is complete if it was 1 before.
 A single write of ENABLE = 1 and ABORT = 1 starts the abort and leaves ENABLE
