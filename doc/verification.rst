@@ -1052,7 +1052,8 @@ attempts'.
 The seventeen tests simulate about 99,000 cycles, and beside two layout runs
 they took 69 s of wall time with two workers. power_on_one_edge was also run
 by hand on twelve more initial-state seeds, and every one passed. The
-specification gives no minimum reset length. The header CYCLES of jobs that
+one-edge reset of these tests is the least length the specification gives.
+The header CYCLES of jobs that
 end before they start are checked by the job start tests below.
 
 UCI rule tests
