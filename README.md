@@ -157,6 +157,9 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because kal_jobq accepts 48 and only an assertion checks it, so such builds are used for layout only.
 - A counter at 65,535 is checked at the top level only by counter_saturation in test_top_meet.py, which CI skips unless `KAL_MEET_LONG=1` is set, because it needs 738,700 cycles (609 s in the simulator).
 - The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, because the ports show it nowhere else.
+- The work order of section Rings and jobs of the specification is checked only in part. No test drives a low-ring read address in the second cycle after a waiting job's `tlast`, or holds the result writer to show that a job or descriptor read error waiting for it keeps back the next descriptor of its ring and of the low ring, and FETCH_ERROR, its counter and FETCH_ERR_* are never checked with the writer held.
+- The retire cycle and the abort completion cycles of the specification are checked only as an order and within bounds of 4 to 16 cycles, not to the cycle.
+- No test runs a deadline tick one or two cycles before CTRL.ABORT takes effect, a packet that finds one bank EXPIRED and still held beside a newer READY bank, an accepted SIZE write with `wstrb` 4'b1110, or a bank deadline or WAIT_TICKS with slot ticks two cycles apart, so the specification's rules for these cases rest on tests of the neighbouring cases.
 - An abort in the cycle in which an attempt's decode ends has shown only the order in which the attempt keeps its outcome, so the order in which the abort comes first is not seen at the top level.
 - A PRODUCER write during a fetch is checked only for the earliest fetch, because no fetch can start in the cycle of the write.
 - The later-slot answer of kal_llr_bank in the cycle of a bank's expiry is checked only by the kal_jobq unit test through its bank stand-in, because no top-level stimulus has been built that lands a later-slot packet in that cycle.
