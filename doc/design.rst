@@ -633,7 +633,12 @@ Decoder core (kal_core)
 kal_core only connects kal_dec, kal_tree, kal_leaf, kal_sort and kal_list. kal_tree's leaf output feeds kal_leaf
 directly, kal_leaf's extensions feed kal_sort, and kal_leaf's pattern-0 metrics are the frozen-leaf metrics of
 kal_list. kal_dec drives the valid strobes of kal_sort and kal_list and holds the attempt parameters for kal_list.
-The channel port and the trace port are those of kal_dec and kal_list.
+The channel port and the trace port are those of kal_dec and kal_list. The fields of the core ports read as follows: a
+``leaf_class`` code of 0, 1 or 2 marks an all-frozen, mixed or all-information leaf, ``crc_idx`` entry j holds the
+natural CRC-chain index pi(j) of the j-th information bit in decoding order, ``list_log2`` is log2 L, ``rnti_valid``
+bit r enables RNTI entry r, element i of ``i_chan_lo`` and ``i_chan_hi`` is channel LLR 64b + i of the block b named
+on ``o_chan_blk_lo`` and ``o_chan_blk_hi``, and ``o_trace`` is taken in the cycle after each leaf update, with the
+path metrics after normalization.
 
 kal_tree
 --------
