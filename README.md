@@ -95,7 +95,7 @@ Every figure names the make target that measured it. The targets of the requirem
 | Longest attempt, N=512, L=8, eight RNTIs, A from 12 to 140 | 649 cycles | 1,200 | `test` |
 | Noise-only average, same settings, A=40 / A=140 | 466 / 528 cycles | 600 | `test` |
 | 48 attempts, from the slot's last LLR beat to the last burst of the result | 31,572 cycles | 67,200 | `test` |
-| Largest UCI job, A=1,706, E=8,192 in two code blocks, from kal_enc's start to the packet buffered | 806 cycles (10.2 coded bits per cycle) | 8 coded bits per cycle | `test` |
+| Largest UCI job, A=1,706, E=8,192 in two code blocks, from the last beat of the payload read (as the memory supplies it) to the packet's first `tvalid` | 812 cycles (10.1 coded bits per cycle) | 8 coded bits per cycle | `test` |
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
