@@ -1789,19 +1789,23 @@ same RTL passed it too (Results).
 Results
 ~~~~~~~
 
-Two-block UCI encoding changed kal_enc, kal_jobq and kal_regs, and their
-netlists were made again from the final RTL of that change: kal_regs with 3,692
-cells, kal_jobq with 23,803 and kal_enc with 44,715. ``make gls-reset
-UNIT="kal_regs kal_jobq kal_enc"`` passed on all three. ``make gls-top
+Two-block UCI encoding changed kal_enc, kal_jobq and kal_regs, and VERSION 1.1
+changed kal_regs once more. The netlists of the three units were made from
+their present RTL: kal_regs with 3,680 cells, kal_jobq with 23,803 and kal_enc
+with 44,715. ``make gls-reset`` passed on all three, and ``make gls-unit
+UNIT=kal_regs`` passed the 13 tests of test_regs on the kal_regs netlist, whose
+reads of every register word check VERSION. ``make gls-top
 GROUP="kal_regs,kal_jobq,kal_llr_in,kal_dec kal_leaf,kal_enc" GLS_JOBS=2``
-passed both groups, in 6 min 1 s and 5 min 11 s of pytest time with the flat
-netlists already made, beside two layout runs. In both, the UCI test now posts
-four jobs, the two one-block jobs below and two jobs of two code blocks
+passed both groups, the first on these netlists in 6 min 42 s of pytest time
+beside a layout run and simulation builds, and the second in 5 min 11 s with
+the flat netlists already made, beside two layout runs. In both, the UCI test
+posts four jobs, the two one-block jobs below and two jobs of two code blocks
 (A = 361, E = 1,089, N = 512 and A = 1,013, E = 1,036, N = 1,024), and all four
-packets and result records matched the model within 1,179 cycles. The same
-two tests passed on kal_top from RTL. The rows below that name kal_regs,
+packets and result records matched the model within 1,179 cycles. ``make
+gls-top GROUP=kal_regs`` with the kal_regs netlist alone passed the same two
+tests, and both passed on kal_top from RTL. The rows below that name kal_regs,
 kal_jobq or kal_enc, and the netlist cell counts in them, come from the runs
-before this change, and the other groups have not run the two-block jobs.
+before these changes, and the other groups have not run the two-block jobs.
 
 Every netlist was made by ``make synth-unit`` at the unit's default parameters.
 The netlists of kal_jobq, kal_llr_in, kal_enc and kal_rrec were made again from
