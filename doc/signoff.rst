@@ -578,11 +578,11 @@ clock-tree synthesis and after global routing together. At the fast corner:
      - 745 (741 from input ports)
      - 816
    * - kal_regs
-     - 0.26 / 0.29 / 0.30 ns
-     - 222
-     - 20 (20 from input ports)
-     - 202 (201 from input ports)
-     - 211
+     - 0.28 / 0.29 / 0.31 ns
+     - 181
+     - 0 (0 from input ports)
+     - 181 (179 from input ports)
+     - 182
    * - kal_jobq
      - 0.80 / 0.89 / 1.10 ns
      - 643
@@ -650,7 +650,7 @@ its present RTL, and those of kal_list, kal_tree, kal_rrec, kal_enc and
 kal_sort from their passing runs under the present settings. kal_llr_in's
 second run at 0.1 ns had 414 endpoints below the margin, 380 of them made by
 the logic, and 427 hold buffers. The rows of kal_regs and kal_jobq come from
-their passing runs on the RTL with two-block UCI encoding.
+their passing runs on the present RTL.
 
 The logic makes most endpoints in kal_regs, kal_dec, kal_jobq, kal_llr_in,
 kal_cons, kal_list, kal_tree, kal_rrec, kal_enc and kal_sort, so the clock-tree
@@ -672,15 +672,15 @@ files. kal_list, kal_tree, kal_rrec, kal_sort and kal_enc on its release 1.0
 RTL are described with the routing settings above, and the runs of the others
 (``make pnr UNIT=<unit>``) were as follows.
 
-- kal_regs and kal_jobq were laid out again on the RTL with two-block UCI
-  encoding, in which kal_regs drops the reserved interrupt cause and its
-  counter and kal_jobq is split into kal_jobq_fetch, kal_jobq_engine and its
-  former submodules. Both passed in their first run.
-- kal_regs ran with 2 cores beside simulation builds and took 16 min from
-  synthesis to the final report, with 211 hold buffers. Global routing used
-  31.6% / 32.3% / 1.7% / 2.6% of Metal2 to Metal5, and detailed routing reached
-  0 in 6 iterations from 4,466 violations. Its run before the change took
-  32 min, with 183 hold buffers.
+- kal_regs and kal_jobq pass their layouts on the present RTL, each in its
+  first run. kal_jobq's file list holds the register package, whose VERSION
+  constant it never reads, and ``make synth-unit TOP=kal_jobq`` writes the
+  same netlist, byte for byte, before and after VERSION 1.1.
+- kal_regs ran with 6 cores beside gate-level and simulation builds and took
+  24 min from synthesis to the final report, with 182 hold buffers, all of
+  them from the repair after clock-tree synthesis. Global routing used
+  30.5% / 33.3% / 1.7% / 3.3% of Metal2 to Metal5, and detailed routing
+  reached 0 in 5 iterations from 4,417 violations.
 - kal_jobq ran with 4 cores beside kal_enc's run and simulations and took
   51 min, of which detailed routing took 37 min. It needed 674 hold buffers
   after clock-tree synthesis and 21 after global routing. Global routing used

@@ -16,10 +16,10 @@ and it encodes uplink UCI. The RTL is hand-written SystemVerilog for IHP SG13G2 
 ## Release
 
 Release 1.0 is the last named release. Since then the block encodes UCI payloads that need code-block segmentation as
-two code blocks, which changed kal_enc, kal_jobq and kal_regs. kal_regs and kal_jobq pass their layouts on the present
-RTL, and the netlists of all three leave reset from X and run the PDCCH job and four UCI jobs, two of them with two
-code blocks, in kal_top. kal_enc's layout on the present RTL missed hold in both of its runs (Known issues), so
-release 1.1 is not named.
+two code blocks, which changed kal_enc, kal_jobq and kal_regs, and VERSION reads 1.1 because the register map and the
+result header changed with it. kal_regs and kal_jobq pass their layouts on the present RTL, and the netlists of all
+three leave reset from X and run the PDCCH job and four UCI jobs, two of them with two code blocks, in kal_top.
+kal_enc's layout on the present RTL missed hold in both of its runs (Known issues), so release 1.1 is not named.
 
 ## Features
 
@@ -117,7 +117,7 @@ hold slack at either corner in the routed design. Antenna violations are reporte
 
 | Unit | Size | Cells | Area (um2) | Slow setup / hold | Fast setup / hold | DRC | Unrouted | Antenna | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| kal_regs | full | 5,831 | 81,115 | +3.148 / +0.369 ns | +5.167 / +0.093 ns | 0 | 0 | 0 | pass |
+| kal_regs | full | 5,855 | 81,537 | +2.584 / +0.357 ns | +5.470 / +0.086 ns | 0 | 0 | 0 | pass |
 | kal_jobq | full | 40,269 | 714,685 | +1.491 / +0.250 ns | +4.881 / +0.073 ns | 0 | 0 | 0 | pass |
 | kal_llr_in | full | 37,610 | 617,411 | +0.605 / +0.084 ns | +4.378 / +0.028 ns | 0 | 0 | 0 | pass |
 | kal_srch | ATTEMPTS=12 | 41,000 | 597,409 | +0.971 / +0.295 ns | +4.675 / +0.058 ns | 0 | 0 | 0 | pass |
@@ -130,7 +130,7 @@ hold slack at either corner in the routed design. Antenna violations are reporte
 | kal_enc | LOG_N_MAX=9 | 37,246 | 524,407 | +0.952 / -0.362 ns | +5.017 / -0.156 ns | 0 | 0 | 0 | fail (hold) |
 | kal_sort | L=4 | 33,649 | 393,961 | +0.689 / +0.288 ns | +5.166 / +0.044 ns | 0 | 0 | 0 | pass |
 
-The gate-level checks run on the unit netlists of `make synth-unit`. Every unit netlist leaves reset from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with every unit netlist in place of its RTL, in six groups (`make gls-top`). The netlists of kal_regs, kal_jobq and kal_enc were made again from the two-block RTL and passed both checks, in the groups of kal_regs, kal_jobq, kal_llr_in and kal_dec and of kal_leaf and kal_enc, with the UCI test's two jobs of two code blocks.
+The gate-level checks run on the unit netlists of `make synth-unit`. Every unit netlist leaves reset from X on Icarus with its checked outputs known (`make gls-reset`), and the PDCCH job at L=8 passes on kal_top with every unit netlist in place of its RTL, in six groups (`make gls-top`). The netlists of kal_regs, kal_jobq and kal_enc were made again from the present RTL and passed both checks, in the groups of kal_regs, kal_jobq, kal_llr_in and kal_dec and of kal_leaf and kal_enc, with the UCI test's two jobs of two code blocks, and the kal_regs netlist also passed its own unit tests (`make gls-unit UNIT=kal_regs`).
 
 ## Known issues
 
