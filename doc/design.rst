@@ -183,7 +183,7 @@ Bank states and locks
 
 Each bank has a state (EMPTY, FILLING, READY, EXPIRED), the slot number of
 its last packet and its CCE count. We record which bank completed last, which
-serves both the "not filled last" rule and the "older READY bank" rule,
+serves both the "not filled last" rule and the "did not complete last" rule,
 because a new packet is only placed while no bank is filling.
 
 kal_jobq holds the bank of a decode job through a lock, from the grant until
@@ -633,8 +633,8 @@ Decoder core (kal_core)
 kal_core only connects kal_dec, kal_tree, kal_leaf, kal_sort and kal_list. kal_tree's leaf output feeds kal_leaf
 directly, kal_leaf's extensions feed kal_sort, and kal_leaf's pattern-0 metrics are the frozen-leaf metrics of
 kal_list. kal_dec drives the valid strobes of kal_sort and kal_list and holds the attempt parameters for kal_list.
-The channel port and the trace port are those of kal_dec and kal_list. The fields of the core ports read as follows: a
-``leaf_class`` code of 0, 1 or 2 marks an all-frozen, mixed or all-information leaf, ``crc_idx`` entry j holds the
+The channel port and the trace port are those of kal_dec and kal_list. On the core ports a ``leaf_class`` code of 0, 1
+or 2 marks an all-frozen, mixed or all-information leaf, ``crc_idx`` entry j holds the
 natural CRC-chain index pi(j) of the j-th information bit in decoding order, ``list_log2`` is log2 L, ``rnti_valid``
 bit r enables RNTI entry r, element i of ``i_chan_lo`` and ``i_chan_hi`` is channel LLR 64b + i of the block b named
 on ``o_chan_blk_lo`` and ``o_chan_blk_hi``, and ``o_trace`` is taken in the cycle after each leaf update, with the
@@ -1319,7 +1319,7 @@ specification lists it. A running decode job gets ``i_abort`` as a level until
 kal_srch reports it done, and a UCI job in encoding gets one ``o_uci_abort``
 pulse. New descriptors are not fetched while the abort is in progress.
 ``o_abort_done`` pulses once both slots are empty and the writer is idle, so
-every job the abort ended, and every result write already in flight, has its
+every job the block held, and every result write already in flight, has its
 write response.
 
 Result writer

@@ -1496,9 +1496,9 @@ and v taken from the decoded bits that carry the third and second least
 significant bits of the SFN, which are not scrambled. It then undoes the
 interleaver G(j) of clause 7.1.1. The hit payload is the 32-bit sequence before
 interleaving, ā_0 to ā_31 of clause 7.1.1 (Ā = 24): the BCH transport
-block, whose SFN bits are ā_1 to ā_6, the six most significant SFN bits of the
-MIB of 3GPP TS 38.331, then the fourth to first least significant SFN bits,
-the half-frame bit and the three bits ā_29 to ā_31.
+block, then the fourth to first least significant SFN bits, the half-frame bit
+and the three bits ā_29 to ā_31. The SFN bits of the transport block are ā_1
+to ā_6, the six most significant SFN bits of the MIB of 3GPP TS 38.331.
 
 UCI encoding
 ------------
@@ -1665,7 +1665,7 @@ follows.
    * - Slot tick that expires the bank of a running job in or after the cycle in which CTRL.ABORT takes effect
      - The DEADLINE cause is not raised for the job
    * - Slot tick that expires the bank of a running job one or two cycles before CTRL.ABORT takes effect
-     - The job ends ABORTED and the DEADLINE cause is raised. An earlier tick ends it OK
+     - The job ends ABORTED and the DEADLINE cause is raised. An earlier tick ends it OK with the DEADLINE cause raised
    * - Packet that needs a bank a decode job holds
      - ``tready`` stays low on the first beat until the job's decode has finished
    * - Two jobs with the same slot

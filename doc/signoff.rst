@@ -580,7 +580,7 @@ clock-tree synthesis and after global routing together. At the fast corner:
    * - kal_regs
      - 0.28 / 0.29 / 0.31 ns
      - 181
-     - 0 (0 from input ports)
+     - 0
      - 181 (179 from input ports)
      - 182
    * - kal_jobq
@@ -686,7 +686,7 @@ RTL are described with the routing settings above, and the runs of the others
   after clock-tree synthesis and 21 after global routing. Global routing used
   23.3% / 25.9% / 0.8% / 1.4% of Metal2 to Metal5, and detailed routing went
   from 21,131 violations to 0 in 6 iterations, then to 0 again after each of
-  two antenna repair rounds. Its run before the change took 1 h 33 min beside
+  two antenna repair rounds. Its run before two-block encoding took 1 h 33 min beside
   kal_srch's run.
 - kal_enc (LOG_N_MAX = 9) was laid out on the same RTL with 4 cores beside
   kal_jobq's run, and its first run took 1 h 20 min. It routed with no
@@ -772,9 +772,11 @@ Gate-level simulation). The points below limit what they show.
   so the check only shows that they are known while the unit is idle after
   reset. ``test_gls_reset.py`` counts reset cycles from its own flag rather
   than from ``rst_n``.
-- The UCI test of ``make gls-top`` (a CRC-11 job and a CRC-6 job with PC
-  bits) has run in the kal_leaf and kal_enc group and in the two groups that
-  hold kal_list and kal_dec. The other groups have run the PDCCH job only.
+- The UCI test of ``make gls-top`` has run in the kal_leaf and kal_enc group,
+  in the group of kal_regs, kal_jobq, kal_llr_in and kal_dec, with the kal_regs
+  netlist alone and in the two groups that hold kal_list, the first three with
+  its two jobs of two code blocks. The other groups have run the PDCCH job
+  only.
 - With the generated functions split, the kal_list and kal_rrec group took
   5.6 GB in its two compile jobs, and Verilator alone took 5.8 GB on kal_tree
   (``make gls-top GROUP=kal_tree``).

@@ -1053,8 +1053,8 @@ The seventeen tests simulate about 99,000 cycles, and beside two layout runs
 they took 69 s of wall time with two workers. power_on_one_edge was also run
 by hand on twelve more initial-state seeds, and every one passed. The
 one-edge reset of these tests is the least length the specification gives.
-The header CYCLES of jobs that
-end before they start are checked by the job start tests below.
+The header CYCLES of jobs that end before they start are checked by the job
+start tests below.
 
 UCI rule tests
 ~~~~~~~~~~~~~~
@@ -1110,9 +1110,9 @@ planned stall was not reached.
        IRQ_STATUS, ``o_irq`` and JOB_CYCLES_LAST.
      - 706
    * - uci_abort_last_beat
-     - CTRL.ABORT with a retired job's last beat held. The abort completes at
-       once, the job stays OK, tlast follows the release, and the job left in
-       the ring runs after ENABLE.
+     - CTRL.ABORT with a retired job's last beat held. The abort completes with
+       no job held, the job stays OK, tlast follows the release, and the job
+       left in the ring runs after ENABLE.
      - 707
    * - uci_abort_in_encoding
      - CTRL.ABORT a quarter into the measured encode time at N = 1,024 with
@@ -1792,18 +1792,19 @@ Results
 Two-block UCI encoding changed kal_enc, kal_jobq and kal_regs, and VERSION 1.1
 changed kal_regs once more. The netlists of the three units were made from
 their present RTL: kal_regs with 3,680 cells, kal_jobq with 23,803 and kal_enc
-with 44,715. ``make gls-reset`` passed on all three, and ``make gls-unit
-UNIT=kal_regs`` passed the 13 tests of test_regs on the kal_regs netlist, whose
-reads of every register word check VERSION. ``make gls-top
-GROUP="kal_regs,kal_jobq,kal_llr_in,kal_dec kal_leaf,kal_enc" GLS_JOBS=2``
-passed both groups, the first on these netlists in 6 min 42 s of pytest time
-beside a layout run and simulation builds, and the second in 5 min 11 s with
-the flat netlists already made, beside two layout runs. In both, the UCI test
-posts four jobs, the two one-block jobs below and two jobs of two code blocks
-(A = 361, E = 1,089, N = 512 and A = 1,013, E = 1,036, N = 1,024), and all four
-packets and result records matched the model within 1,179 cycles. ``make
-gls-top GROUP=kal_regs`` with the kal_regs netlist alone passed the same two
-tests, and both passed on kal_top from RTL. The rows below that name kal_regs,
+with 44,715. ``make gls-reset UNIT=kal_regs`` passed on the kal_regs netlist,
+and the kal_jobq and kal_enc netlists had passed it before. ``make gls-unit
+UNIT=kal_regs`` passed the 13 tests of test_regs on the kal_regs netlist, and
+its reads of VERSION returned 0x00010001. ``make gls-top
+GROUP=kal_regs,kal_jobq,kal_llr_in,kal_dec GLS_JOBS=2`` passed on these
+netlists in 6 min 42 s of pytest time beside a layout run and simulation
+builds, and so did ``make gls-top GROUP=kal_regs`` with the kal_regs netlist
+alone. ``make gls-top GROUP=kal_leaf,kal_enc GLS_JOBS=2`` passed earlier in
+5 min 11 s with the flat netlists already made, beside two layout runs. In
+these runs the UCI test posts four jobs, the two one-block jobs below and two
+jobs of two code blocks (A = 361, E = 1,089, N = 512 and A = 1,013, E = 1,036,
+N = 1,024), and all four packets and result records matched the model. The
+same two tests passed on kal_top from RTL. The rows below that name kal_regs,
 kal_jobq or kal_enc, and the netlist cell counts in them, come from the runs
 before these changes, and the other groups have not run the two-block jobs.
 

@@ -102,7 +102,7 @@ class RegisterModel:
         elif access == W1C:
             self.values[name] = old & ~(data & strobed)
         elif access == CTRL:
-            # with no job held an abort completes at once, and its completion clears ENABLE
+            # an abort with no job held completes and clears ENABLE
             if data & strobed & CTRL_ABORT:
                 self.values["CTRL"] = 0
                 self.values["IRQ_STATUS"] |= IRQ["ABORT_DONE"]

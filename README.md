@@ -16,10 +16,11 @@ and it encodes uplink UCI. The RTL is hand-written SystemVerilog for IHP SG13G2 
 ## Release
 
 Release 1.0 is the last named release. Since then the block encodes UCI payloads that need code-block segmentation as
-two code blocks, which changed kal_enc, kal_jobq and kal_regs, and VERSION reads 1.1 because the register map and the
-result header changed with it. kal_regs and kal_jobq pass their layouts on the present RTL, and the netlists of all
-three leave reset from X and run the PDCCH job and four UCI jobs, two of them with two code blocks, in kal_top.
-kal_enc's layout on the present RTL missed hold in both of its runs (Known issues), so release 1.1 is not named.
+two code blocks, which changed kal_enc, kal_jobq and kal_regs. The register map and the result header changed with it,
+so VERSION reads 1.1. kal_regs passes its layout on the present RTL, and kal_jobq's layout stands because VERSION 1.1
+leaves its `make synth-unit` netlist unchanged byte for byte. The netlists of all three leave reset from X and run the
+PDCCH job and four UCI jobs, two of them with two code blocks, in kal_top. kal_enc's layout on the present RTL missed
+hold in both of its runs (Known issues), so no release has been named since 1.0.
 
 ## Features
 
@@ -95,7 +96,7 @@ Every figure names the make target that measured it. The targets of the requirem
 | Longest attempt, N=512, L=8, eight RNTIs, A from 12 to 140 | 649 cycles | 1,200 | `test` |
 | Noise-only average, same settings, A=40 / A=140 | 466 / 528 cycles | 600 | `test` |
 | 48 attempts, from the slot's last LLR beat to the last burst of the result | 31,572 cycles | 67,200 | `test` |
-| Largest UCI job, A=1,706, E=8,192 in two code blocks, from the last beat of the payload read (as the memory supplies it) to the packet's first `tvalid` | 812 cycles (10.1 coded bits per cycle) | 8 coded bits per cycle | `test` |
+| Largest UCI job, A=1,706, E=8,192 in two code blocks, from the last beat of the payload read to the packet's first `tvalid` | 812 cycles (10.1 coded bits per cycle) | 8 coded bits per cycle | `test` |
 | Gap to the floating-point CA-SCL at 1% BLER, 40-bit DCI, L=8, AL2 / AL8 | 0.02 / 0.17 dB | 0.3 dB | `accuracy` |
 | Same gap at AL8 with a quarter of the CCEs erased | 0.17 dB | 0.5 dB | `accuracy` |
 | False passes in noise-only, all-zero, saturated-random, wrong-RNTI, near-RNTI and sparse attempts | 0 in 50,004 (8,334 per category) | 1 in 50,000 | `false-detection` |
@@ -103,8 +104,10 @@ Every figure names the make target that measured it. The targets of the requirem
 | Mutants killed (43 rows, two waived as equivalent) | 41 | all but two waived | `mutants` |
 
 The cycle figures are those that the tests of `make test` printed in the last `make ci` run, on its coverage builds.
-The noise-only averages are over 24 distinct noise frames at each A. The first burst of the capacity result was
-written 31,409 cycles after the last LLR beat. `doc/signoff.rst` gives the statistical settings and the bounds of
+The UCI figure (uci_blocks_abort in test_top_uci_blocks.py) starts in the cycle in which the testbench memory queues the
+last payload beat for the R channel, so the handshake of that beat can come a few cycles later. The noise-only averages
+are over 24 distinct noise frames at each A. The first burst of the capacity result was written 31,409 cycles after the
+last LLR beat. `doc/signoff.rst` gives the statistical settings and the bounds of
 `make formal`.
 
 ## Layout
@@ -150,15 +153,15 @@ The gate-level checks run on the unit netlists of `make synth-unit`. Every unit 
 - The hold budget at a unit boundary holds only as far as the top-level clock tree clocks the reference flops of neighbouring units together, because each port delay is referenced to one flop of its unit.
 - The gate-level checks run on unit netlists only, because the `make synth` netlist flattens to 2.3 million gates at 10.5 GB and did not finish in a simulator on our build machine.
 - For a unit inside the block `make gls-reset` shows only that its handshakes with other units are known while it is idle after reset, because those are its checked outputs.
-- The UCI test of `make gls-top` with its two jobs of two code blocks has run only in the group of kal_regs, kal_jobq, kal_llr_in and kal_dec and in the kal_leaf and kal_enc group, because only the netlists of kal_regs, kal_jobq and kal_enc changed with two-block encoding. The groups that hold kal_list and kal_dec ran its one-block jobs, and the other groups have run the PDCCH job alone.
+- The UCI test of `make gls-top` with its two jobs of two code blocks has run only in the group of kal_regs, kal_jobq, kal_llr_in and kal_dec, in the kal_leaf and kal_enc group and with the kal_regs netlist alone, because only the netlists of kal_regs, kal_jobq and kal_enc changed with two-block encoding. The groups that hold kal_list and kal_dec ran its one-block jobs, and the other groups have run the PDCCH job alone.
 - `make gls-unit UNIT=kal_enc` has not been run on the netlist of the two-block RTL, so the unit tests of two-block jobs have run on the kal_enc netlist only through the two jobs of `make gls-top`.
 - `make gls-unit` runs the unit tests of kal_enc and kal_srch on their full-size netlists only, so the reduced builds of the layout (kal_srch at ATTEMPTS = 12, kal_enc at LOG_N_MAX = 9) have not been run on a netlist.
 - An equivalence run of kal_cons against its build without LOG_N_MAX did not finish, so the two are equal only as far as the tests show.
 - A reduced kal_srch build (ATTEMPTS below 48) must never see a job with more candidates than ATTEMPTS, because kal_jobq accepts 48 and only an assertion checks it, so such builds are used for layout only.
 - A counter at 65,535 is checked at the top level only by counter_saturation in test_top_meet.py, which CI skips unless `KAL_MEET_LONG=1` is set, because it needs 738,700 cycles (609 s in the simulator).
 - The top-level tests take the end of an attempt from the update of the ATTEMPT_CYCLES registers, because the ports show it nowhere else.
-- The work order of section Rings and jobs of the specification is checked only in part. No test drives a low-ring read address in the second cycle after a waiting job's `tlast`, or holds the result writer to show that a job or descriptor read error waiting for it keeps back the next descriptor of its ring and of the low ring, and FETCH_ERROR, its counter and FETCH_ERR_* are never checked with the writer held.
-- The retire cycle and the abort completion cycles of the specification are checked only as an order and within bounds of 4 to 16 cycles, not to the cycle.
+- The work order of section Rings and jobs of the specification is checked only in part. No test drives a low-ring read address in the second cycle after a waiting job's `tlast`, or holds the result writer to show that a job or descriptor read error waiting for it keeps back the next descriptor of its ring and of the low ring, and FETCH_ERROR, its counter and FETCH_ERR_* are never read while the writer is held.
+- The retire cycle and the abort completion cycles of the specification are checked only as an order and within bounds, not to the cycle.
 - No test runs a deadline tick one or two cycles before CTRL.ABORT takes effect, a packet that finds one bank EXPIRED and still held beside a newer READY bank, an accepted SIZE write with `wstrb` 4'b1110, or a bank deadline or WAIT_TICKS with slot ticks two cycles apart, so the specification's rules for these cases rest on tests of the neighbouring cases.
 - An abort in the cycle in which an attempt's decode ends has shown only the order in which the attempt keeps its outcome, so the order in which the abort comes first is not seen at the top level.
 - A PRODUCER write during a fetch is checked only for the earliest fetch, because no fetch can start in the cycle of the write.
