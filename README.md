@@ -58,8 +58,8 @@ multiply driven net), `formal` and `mutants`, and it fails when any of them fail
 plain builds. `.ci/run` installs the pinned Python packages of `dv/requirements.txt` into a virtual environment and
 ccache when it is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Verible must be on `PATH`.
 On a fresh clone, with the virtual environment and the ccache folder created from scratch, `.ci/run` passed in
-18 min 56 s on an 8-core machine of 24 GiB that was also running one layout run on 8 cores (365 pytest nodes in
-13 min 53 s, one of them skipped, `make ci` done after 18 min 41 s).
+29 min 45 s on an 8-core machine of 24 GiB with nothing else running (365 pytest nodes in 25 min 12 s, one of them
+skipped, `make ci` done after 29 min 9 s).
 
 Outside CI, `accuracy` and `false-detection` run the statistical measurements on the model, `synth-unit TOP=<unit>`
 (with `PARAMS="NAME=VALUE ..."` for a reduced size) synthesizes one unit against the slow-corner library of the PDK,
